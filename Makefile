@@ -1,0 +1,43 @@
+# Oujda-VLSU build and test targets
+
+SHELL := /bin/bash
+BUILD := build
+RTL_F := rtl/ojv_lsu.f
+TOP := ojv_lsu
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+
+UNIT_TESTS := agu rtrk st
+
+.PHONY: all ci lint elab test test-unit test-top model mutants clean
+
+all: lint elab test
+
+# What CI runs
+ci: lint elab test
+
+# Verilator -Wall and slang on the product build
+lint:
+	$(VERILATOR) --lint-only -Wall -f $(RTL_F) --top-module $(TOP)
+	$(SLANG) -q -f $(RTL_F) --top $(TOP)
+
+# Yosys elaboration: no latch, no combinational loop, no undriven or multiply driven net
+elab:
+	mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/elab.log -s syn/elab.ys
+
+test: test-unit test-top
+
+test-unit:
+	@set -e; for unit in $(UNIT_TESTS); do \
+	  bash dv/unit/run_unit.sh $$unit; \
+	done
+
+test-top:
+	bash dv/run_tests.sh
+
+-include model/model.mk
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,372 @@
+Oujda-VLSU interface specification
+==================================
+
+Oujda-VLSU executes the vector memory instructions of RVV 1.0 for a vector unit with VLEN = 512 and ELEN = 64. A vector register and a memory line are both 64 bytes. The core dispatches micro-ops by tag, the LSU reads its operands from the vector register file (VRF), translates through the core's TLB, moves lines over one AXI4 master and writes load data back to the VRF. Every accepted micro-op ends with exactly one completion unless it is killed first.
+
+This chapter is what is seen at the ports of ``ojv_lsu``. It is written so that a testbench and a reference model can be built from it alone.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``VLEN``
+     - 512
+     - vector register and line width in bits
+   * - ``NUM_RIDS``
+     - 64
+     - AXI read IDs, one single-beat read each
+   * - ``NUM_WIDS``
+     - 32
+     - AXI writes in flight (write-tracker entries)
+   * - ``NUM_SLOTS``
+     - 32
+     - store data slots of one register each
+   * - ``NUM_IMGS``
+     - 16
+     - operand images (captured mask and index registers of stores)
+   * - ``NUM_OPS``
+     - 8
+     - op table entries
+   * - ``QUEUE_DEPTH``
+     - 8
+     - dispatch queue entries
+   * - ``PC_ENTRIES``
+     - 8
+     - page cache entries of 4 KiB pages
+   * - ``TLB_CREDITS``
+     - 4
+     - TLB requests in flight
+   * - ``PA_W``
+     - 48
+     - physical address width
+   * - ``AXI_ID_W``
+     - 6
+     - AXI ID width
+
+The product is built with the defaults. The formal harness builds the same RTL with ``VLEN = 128`` and ``NUM_RIDS = 4``.
+
+Clock and reset
+---------------
+
+There is one clock ``clk`` and one synchronous active-low reset ``rst_n``. While ``rst_n`` is low every ready output (``s_disp_ready``, ``s_fence_ready``, ``m_axi_rready``, ``m_axi_bready``, ``s_apb_pready``) and every valid output is low, so no port accepts or offers a transfer. Reset clears the dispatch queue, the tag table, the op table, the read-ID free list (every ID free), the page cache, the write tracker, the counters, the error log and the interrupt. It does not clear the RAM contents (reassembly buffer, store slots, operand images, read descriptors), which are never read before they are written. The AXI, APB, TLB and core peers must be reset together with the block: a response that arrives in the first cycle after reset for a request made before reset is a protocol error. Every port may be used in the first cycle after ``rst_n`` rises.
+
+Micro-op dispatch
+-----------------
+
+A micro-op is accepted in a cycle with ``s_disp_valid`` and ``s_disp_ready`` both high. The fields are the RVV 1.0 instruction fields, the CSR values at dispatch, the scalar operands and the physical register numbers chosen by vector issue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``s_disp_tag``
+     - 6
+     - op tag
+   * - ``s_disp_store``
+     - 1
+     - 1 for a store, 0 for a load
+   * - ``s_disp_mop``
+     - 2
+     - 0 unit-stride, 1 indexed unordered, 2 strided, 3 indexed ordered
+   * - ``s_disp_umop``
+     - 5
+     - lumop or sumop: 0 normal, 8 whole register, 11 mask, 16 fault-only-first (loads only)
+   * - ``s_disp_nf``
+     - 3
+     - number of fields minus one
+   * - ``s_disp_width``
+     - 3
+     - element width field: 0 8-bit, 5 16-bit, 6 32-bit, 7 64-bit
+   * - ``s_disp_vm``
+     - 1
+     - 1 unmasked, 0 masked by ``v0``
+   * - ``s_disp_vtype``
+     - 8
+     - ``vlmul`` [2:0], ``vsew`` [5:3], ``vta`` [6], ``vma`` [7]
+   * - ``s_disp_vill``
+     - 1
+     - ``vtype.vill``
+   * - ``s_disp_vl``
+     - 10
+     - ``vl``
+   * - ``s_disp_vstart``
+     - 10
+     - ``vstart``
+   * - ``s_disp_base``
+     - 64
+     - base virtual address (``rs1``)
+   * - ``s_disp_stride``
+     - 64
+     - byte stride (``rs2``), strided ops only
+   * - ``s_disp_vd``
+     - 7
+     - first physical register of the data group (destination of a load, source of a store)
+   * - ``s_disp_vs2``
+     - 7
+     - first physical register of the index group
+   * - ``s_disp_vmask``
+     - 7
+     - physical register that holds ``v0``
+   * - ``s_disp_vdold``
+     - 7
+     - physical group that held the previous value of the load destination (see Contracts)
+
+``s_disp_ready`` depends only on the queue's fill level and reset, never on ``s_disp_valid``.
+
+Decode and element counts
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For unit-stride and strided ops the data EEW comes from ``width``. For indexed ops the data EEW is SEW and ``width`` gives the index EEW. EMUL = EEW / SEW x LMUL; a fractional EMUL uses one register. The effective element count evl is ``vl`` for normal and fault-only-first ops, ``ceil(vl / 8)`` bytes for mask ops (EEW 8), and ``nf x VLEN / EEW`` for whole-register ops. For segment ops an element is a segment, and ``vstart`` and evl count segments.
+
+An op is illegal, and completes at once with a trap of cause 2 (illegal instruction) and ``vstart`` unchanged, when any of these holds: ``vill`` is set (except for whole-register and mask ops, which ignore ``vtype``); ``width`` is not 0, 5, 6 or 7; the data or index EEW is above 64; EMUL (data or index) is above 8 or below 1/8; EMUL x nf is above 8; a whole-register op has nf + 1 other than 1, 2, 4 or 8 or is masked; a mask op has nf other than 0 or is masked; ``umop`` is not one of the encodings above for the op's direction (fault-only-first is a load only); a register group is not aligned to its size (EMUL registers) or runs past register 127; or the op is of a kind that this release does not perform (see Features in the README). ``vlmul`` = 4 is reserved and illegal.
+
+An op with evl = 0 or ``vstart`` >= evl completes at once as done and touches nothing.
+
+Commit, kill and fence
+----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``s_commit_valid``, ``s_commit_tag``
+     - 1, 6
+     - the op with this tag is committed
+   * - ``s_kill_valid``, ``s_kill_tag``
+     - 1, 6
+     - the op with this tag and every op accepted after it are removed
+   * - ``s_fence_valid``, ``s_fence_ready``
+     - 1, 1
+     - empty the page cache
+
+A tag is held from the cycle its op is accepted until the cycle it is committed or killed. A commit names a held tag whose completion has been seen; the LSU then performs a store and forgets a load. A committed store still performs after commit, and its tag may be reused at once. A kill of a tag that is not held has no effect. A kill of a held tag removes that op and every held op accepted after it, including an op accepted in the same cycle as the kill. From the cycle after ``s_kill_valid`` on, a removed op never writes the VRF and never completes; it never writes memory at all, because only committed stores do. Their reads drain in the background and no AXI read ID is reused before its beat has returned. A committed store is never removed by a kill, even when a younger op holds the same tag.
+
+Kill and commit may arrive in the same cycle for different tags. A new op is accepted at most 6 cycles after a kill, whatever is outstanding.
+
+The fence handshake completes only when the LSU holds no op, has no read, write or TLB request outstanding and no completion pending; the page cache is empty from the next cycle on. The core must fence on every change of privilege, ``satp``, ``SUM`` or ``MXR``.
+
+Completion
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``m_cpl_valid``
+     - 1
+     - completion of one op this cycle (no ready)
+   * - ``m_cpl_tag``
+     - 6
+     - op tag
+   * - ``m_cpl_trap``
+     - 1
+     - 1 trap, 0 done
+   * - ``m_cpl_cause``
+     - 5
+     - exception cause when trapping
+   * - ``m_cpl_vstart``
+     - 10
+     - element at which the op trapped, 0 when done
+   * - ``m_cpl_vl_valid``, ``m_cpl_vl``
+     - 1, 10
+     - new ``vl`` of a fault-only-first load that was trimmed
+
+Causes are the RISC-V exception codes: 2 illegal instruction, 5 load access fault, 7 store access fault, 13 load page fault, 15 store page fault, 19 hardware error. Every accepted op gets exactly one completion unless it is killed before the completion is sent. No completion is sent for a tag in or after the cycle in which a kill removes it; in particular a completion and a kill that removes it in the same cycle do not meet, because the completion is suppressed. Completions of different ops come in any order.
+
+A load completes when every active element below the trap element (or every active element, when it does not trap) has been written to the VRF. A store completes when its data has been captured and every page it touches has been checked; its memory writes happen after commit.
+
+VRF ports
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``m_vrfa_valid``, ``m_vrfa_reg``
+     - 1, 7
+     - port A read request (mask and index registers)
+   * - ``s_vrfa_data``
+     - 512
+     - port A data, exactly two cycles after the request
+   * - ``m_vrfb_valid``, ``m_vrfb_reg``
+     - 1, 7
+     - port B read request (store data)
+   * - ``s_vrfb_data``
+     - 512
+     - port B data, exactly two cycles after the request
+   * - ``m_vrfw_valid``, ``m_vrfw_reg``
+     - 1, 7
+     - write request
+   * - ``m_vrfw_data``, ``m_vrfw_be``
+     - 512, 64
+     - write data and byte enables; byte k of a register is bits 8k+7 to 8k
+
+Reads can be issued every cycle and cannot be refused. A write takes effect at the clock edge of its cycle; the VRF never refuses it. Element i of a group of EEW bytes starting at register r lives in register r + (i x EEW) / 64, bytes (i x EEW) mod 64 onward. Mask bit i is bit i of the mask register.
+
+TLB port
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``m_tlb_valid``, ``m_tlb_vpn``, ``m_tlb_store``
+     - 1, 52, 1
+     - translation request for virtual page ``vpn`` (address bits 63 to 12), for a store when ``m_tlb_store`` is set
+   * - ``s_tlb_valid``, ``s_tlb_status``, ``s_tlb_ppn``
+     - 1, 2, 36
+     - reply: status 0 translated to ``ppn``, 1 page fault, 2 access fault, 3 miss, retry later
+
+The LSU sends at most one request per cycle and has at most four without a reply. The TLB replies in request order, at least one cycle after the request. A store request checks write permission; a load request checks read permission only.
+
+AXI4 master
+-----------
+
+Every transfer is a single 64-byte beat: ``arlen`` and ``awlen`` are 0, ``arsize`` and ``awsize`` are 6, the burst type is INCR and addresses are line-aligned. ``m_axi_arid`` is the read ID (0 to 63). R beats may return in any order across IDs and must have ``rlast`` set. ``m_axi_rready`` is high in every cycle outside reset. A response of SLVERR or DECERR on a read is an access fault at the lowest active element of the line.
+
+A write puts AW and W out in the same cycle; each stays valid until its own handshake. ``m_axi_awid`` is the write-tracker entry (0 to 31). ``m_axi_wstrb`` marks exactly the active bytes of the line, and a line with no active byte is not sent. Two writes in flight never share a strobed byte of one line: the second waits for the first's B response. B responses may return in any order. A BRESP of SLVERR or DECERR is an imprecise error, logged and signalled on ``irq``.
+
+APB slave and registers
+-----------------------
+
+The APB slave (``s_apb_psel``, ``s_apb_penable``, ``s_apb_pwrite``, ``s_apb_paddr`` [11:0], ``s_apb_pwdata`` [31:0], ``s_apb_prdata`` [31:0], ``s_apb_pready``, ``s_apb_pslverr``) has no wait states: ``pready`` is high in the access phase outside reset. Registers are 32 bits wide at word addresses. An access to an unlisted address reads 0, ignores the write and sets ``pslverr``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Contents
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4F4A5601
+     - block identifier and version
+   * - 0x004
+     - ``CONFIG``
+     - RO
+     - see contents
+     - [15:0] VLEN, [23:16] read IDs, [31:24] write-tracker entries
+   * - 0x008
+     - ``RD_WDOG``
+     - RW
+     - 0x00001000
+     - [15:0] read response limit in cycles, 0 disables the read watchdog
+   * - 0x00C
+     - ``WR_WDOG``
+     - RW
+     - 0x00001000
+     - [15:0] write response limit in cycles, 0 disables the write watchdog
+   * - 0x010
+     - ``IRQ_STATUS``
+     - RW1C
+     - 0
+     - [0] error logged, [1] log overflow
+   * - 0x014
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - enables for the bits of ``IRQ_STATUS``
+   * - 0x020
+     - ``CE_RB``
+     - RO, write clears
+     - 0
+     - [15:0] corrected errors in the reassembly buffer, saturating
+   * - 0x024
+     - ``CE_SD``
+     - RO, write clears
+     - 0
+     - [15:0] corrected errors in the store data slots, saturating
+   * - 0x028
+     - ``CE_OI``
+     - RO, write clears
+     - 0
+     - [15:0] corrected errors in the operand images, saturating
+   * - 0x030
+     - ``ELOG_STATUS``
+     - RO
+     - 0
+     - [2:0] entries in the error log (0 to 4), [8] overflow since the last pop of an empty log
+   * - 0x034
+     - ``ELOG_CAUSE``
+     - RO
+     - 0
+     - [3:0] cause of the oldest entry
+   * - 0x038
+     - ``ELOG_ADDR_LO``
+     - RO
+     - 0
+     - physical address bits [31:0] of the oldest entry's line
+   * - 0x03C
+     - ``ELOG_ADDR_HI``
+     - RO
+     - 0
+     - [15:0] physical address bits [47:32] of the oldest entry's line
+   * - 0x040
+     - ``ELOG_POP``
+     - WO
+     - none
+     - writing any value removes the oldest entry
+
+``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero. The error log is a four-entry FIFO of imprecise errors. A new error when the log is full is dropped and sets the overflow flag and ``IRQ_STATUS`` [1]. Log causes are 1 BRESP SLVERR, 2 BRESP DECERR, 3 write response timeout, 4 store data uncorrectable, 5 operand image uncorrectable, 6 perform-pass translation fault. A logged line is not written again. The C header ``sw/ojv_regs.h`` gives the same map.
+
+Element semantics
+-----------------
+
+For an op with data group ``vd`` (EMUL x nf registers), evl, ``vstart``, mask ``v0`` and policies ``vta`` and ``vma``, element i is:
+
+- prestart when i < ``vstart``: never written, never accessed;
+- active when ``vstart`` <= i < evl and (``vm`` = 1 or mask bit i is 1);
+- masked off when ``vstart`` <= i < evl and ``vm`` = 0 and mask bit i is 0;
+- tail when i >= evl, up to the end of the destination group.
+
+A load writes every active element with the memory value. A masked-off element is written with all ones when ``vma`` = 1 and is left unchanged otherwise. A tail element is written with all ones when ``vta`` = 1 and left unchanged otherwise. A mask load (``vlm.v``) treats its tail as agnostic, so its bytes from evl to the end of the register are all ones. Whole-register loads have no tail. With a fractional EMUL the tail runs to the end of the one register.
+
+A store writes the bytes of every active element to memory and nothing else. Within one op, when several elements write one byte, the highest element's value is the one left in memory.
+
+A load that traps at element e has written every active element below e as above. Elements at and above e may hold their old value, their memory value, or all ones if they are agnostic. A store that traps at e writes exactly its active elements below e after commit and none at or above e. A fault-only-first load whose first fault is at e > 0 completes as done with ``m_cpl_vl_valid`` set and ``m_cpl_vl`` = e; elements at and above e follow the trapping-load rule. A fault at e = 0 traps.
+
+A fault binds to the lowest active element that has a byte on the faulting page (TLB fault) or in the failing line (AXI error). A masked-off element never faults. An op with several faults reports the lowest element.
+
+Ordering
+--------
+
+These are the outcomes wherever requests meet on one address or resource:
+
+- A load sees every older store to an overlapping byte, after that store has committed and performed. The core must commit the store for the load to complete. Physical addresses decide, so two virtual pages mapped to one frame are ordered.
+- A younger store never affects an older load.
+- Stores reach memory only after commit, in commit order for common bytes.
+- Loads are not ordered with each other.
+- A kill and the killed op's last read beat in the same cycle: the op is removed, the beat is discarded and its read ID returns to the free list.
+- A kill and the killed op's completion in the same cycle: no completion is seen.
+- Commit and kill of the same tag in one cycle: not allowed.
+- Fence and traffic: the fence waits until the LSU is idle; its order with later dispatches is free.
+- Two writes to one VRF register in one cycle cannot happen: there is one write port.
+
+Contracts with the neighbors
+----------------------------
+
+The core dispatches in program order, uses each tag at most once among uncommitted ops, commits in program order and only after completion, and never kills a committed tag. A tag may be reused as soon as its op is committed or killed.
+
+Vector issue renames onto 128 physical registers and resolves register dependences. It dispatches an op only after every register the op reads has been written. A load's destination group is not read or written by any other op while the load is in the LSU. The destination group handed to a load already holds the previous architectural value of ``vd``, so undisturbed elements keep it; ``s_disp_vdold`` names the group that held that value before renaming and must stay allocated until the load commits. The LSU reads source registers only before it completes the op, so vector issue may reuse them once the completion is seen. A bound checker in the testbench asserts this contract.
+
+The TLB replies in request order. A store's physical pages are taken from its check and used again after commit without a new translation, so page-table changes affect it only after the next fence.
+
+The VRF returns read data exactly two cycles after the request.

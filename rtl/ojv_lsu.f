@@ -1,0 +1,13 @@
++incdir+rtl
+rtl/ojv_fifo.v
+rtl/ojv_ram_1r1w.v
+rtl/ojv_cpl_arb.v
+rtl/ojv_disp.v
+rtl/ojv_ord.v
+rtl/ojv_agu.v
+rtl/ojv_xlat.v
+rtl/ojv_rtrk.v
+rtl/ojv_wb.v
+rtl/ojv_st.v
+rtl/ojv_regs.v
+rtl/ojv_lsu.v
