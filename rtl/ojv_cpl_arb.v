@@ -5,6 +5,8 @@
 // is killed in this cycle (kill_now_mask) or was killed in the previous cycle
 // (kill_mask), because the rule is that no completion is seen in or after the
 // cycle of the kill.
+
+`include "ojv_defs.vh"
 module ojv_cpl_arb (
     input wire clk,
     input wire rst_n,

@@ -4,6 +4,8 @@
 // table, the op table names one pass at a time to the AGU, and the AGU's line
 // stream is translated in order and split into reads (rtrk, wb) and writes
 // (st). Completions from disp, ord and wb meet in one arbiter.
+
+`include "ojv_defs.vh"
 module ojv_lsu #(
     parameter VLEN        = 512,
     parameter NUM_RIDS    = 64,
