@@ -314,6 +314,7 @@ module ojv_lsu #(
   assign fence_fire    = s_fence_valid & s_fence_ready;
 
   ojv_disp #(
+      .VLEN       (VLEN),
       .QUEUE_DEPTH(QUEUE_DEPTH)
   ) u_disp (
       .clk          (clk),
