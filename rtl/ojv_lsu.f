@@ -4,10 +4,17 @@ rtl/ojv_ram_1r1w.v
 rtl/ojv_cpl_arb.v
 rtl/ojv_disp.v
 rtl/ojv_ord.v
+rtl/ojv_agu_porta.v
+rtl/ojv_agu_contig.v
 rtl/ojv_agu.v
+rtl/ojv_xlat_pcache.v
+rtl/ojv_xlat_miss.v
 rtl/ojv_xlat.v
 rtl/ojv_rtrk.v
 rtl/ojv_wb.v
+rtl/ojv_st_cap.v
+rtl/ojv_st_asm.v
+rtl/ojv_st_wtrk.v
 rtl/ojv_st.v
 rtl/ojv_regs.v
 rtl/ojv_lsu.v

@@ -1,0 +1,346 @@
+// Bound checker of ojv_st
+`include "ojv_defs.vh"
+
+module ojv_st_chk #(
+    parameter VLEN      = 512,
+    parameter NUM_OPS   = 8,
+    parameter NUM_SLOTS = 32,
+    parameter NUM_IMGS  = 16,
+    parameter NUM_WIDS  = 32,
+    parameter PA_W      = 48,
+    parameter AXI_ID_W  = 6
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire               kill_valid,
+    input wire [NUM_OPS-1:0] kill_ent,
+
+    input wire [$clog2(NUM_SLOTS):0] st_free_slots,
+    input wire [ $clog2(NUM_IMGS):0] st_free_imgs,
+
+    input wire                       st_alloc_valid,
+    input wire [$clog2(NUM_OPS)-1:0] st_alloc_ent,
+    input wire [      `OJV_OP_W-1:0] st_alloc_rec,
+
+    input wire                       cap_done_valid,
+    input wire [$clog2(NUM_OPS)-1:0] cap_done_ent,
+    input wire                       cap_lo_valid,
+    input wire [    `OJV_ELEM_W-1:0] cap_lo,
+    input wire                       cap_hi_valid,
+    input wire [    `OJV_ELEM_W-1:0] cap_hi,
+
+    input wire                   m_vrfb_valid,
+    input wire                   pa_st_req_valid,
+    input wire                   pa_st_req_ready,
+    input wire [`OJV_PREG_W-1:0] pa_st_req_reg,
+    input wire                   pa_st_rsp_valid,
+
+    input wire                           sl_valid,
+    input wire                           sl_ready,
+    input wire                           sl_end,
+    input wire [    $clog2(NUM_OPS)-1:0] sl_ent,
+    input wire [PA_W-$clog2(VLEN/8)-1:0] sl_line,
+    input wire [             VLEN/8-1:0] sl_bmask,
+    input wire [                    3:0] sl_rel,
+    input wire [     $clog2(VLEN/8)-1:0] sl_rot,
+
+    input wire                m_axi_awvalid,
+    input wire                m_axi_awready,
+    input wire [AXI_ID_W-1:0] m_axi_awid,
+    input wire [    PA_W-1:0] m_axi_awaddr,
+    input wire [         7:0] m_axi_awlen,
+    input wire [         2:0] m_axi_awsize,
+    input wire [         1:0] m_axi_awburst,
+    input wire                m_axi_wvalid,
+    input wire                m_axi_wready,
+    input wire [    VLEN-1:0] m_axi_wdata,
+    input wire [  VLEN/8-1:0] m_axi_wstrb,
+    input wire                m_axi_wlast,
+    input wire                m_axi_bvalid,
+    input wire                m_axi_bready,
+    input wire [AXI_ID_W-1:0] m_axi_bid,
+
+    input wire                       st_done_valid,
+    input wire [$clog2(NUM_OPS)-1:0] st_done_ent,
+    input wire                       werr_valid,
+    input wire [                3:0] werr_cause,
+    input wire                       idle,
+
+    // Internal state passed in by the bind
+    input wire                                      line_q_push,
+    input wire                                      line_q_push_ready,
+    input wire [               $clog2(NUM_OPS)-1:0] pa_ent,
+    input wire [                               2:0] pq_count,
+    input wire [                     NUM_SLOTS-1:0] free_slots_map,
+    input wire [             NUM_OPS*NUM_SLOTS-1:0] own_slots,
+    input wire [                     NUM_OPS*4-1:0] resv_slots,
+    input wire [                      NUM_IMGS-1:0] free_imgs_map,
+    input wire [              NUM_OPS*NUM_IMGS-1:0] own_imgs,
+    input wire [                     NUM_OPS*4-1:0] resv_imgs,
+    input wire [                      NUM_WIDS-1:0] trk_valid,
+    input wire [NUM_WIDS*(PA_W-$clog2(VLEN/8))-1:0] trk_line,
+    input wire [               NUM_WIDS*VLEN/8-1:0] trk_strb,
+    input wire [  NUM_OPS*($clog2(NUM_WIDS)+1)-1:0] wcount,
+    input wire                                      line_held
+);
+
+  localparam VLENB = VLEN / 8;
+  localparam LINE_W = PA_W - $clog2(VLENB);
+  localparam WCNT_W = $clog2(NUM_WIDS) + 1;
+
+  // Bookkeeping sums
+  function automatic int slot_owned_total();
+    int n = 0;
+    for (int i = 0; i < NUM_OPS * NUM_SLOTS; i++) n += own_slots[i];
+    for (int i = 0; i < NUM_SLOTS; i++) n += free_slots_map[i];
+    return n;
+  endfunction
+
+  function automatic int img_owned_total();
+    int n = 0;
+    for (int i = 0; i < NUM_OPS * NUM_IMGS; i++) n += own_imgs[i];
+    for (int i = 0; i < NUM_IMGS; i++) n += free_imgs_map[i];
+    return n;
+  endfunction
+
+  function automatic bit slots_exclusive();
+    logic [NUM_SLOTS-1:0] seen = free_slots_map;
+    for (int e = 0; e < NUM_OPS; e++) begin
+      if ((seen & own_slots[e*NUM_SLOTS+:NUM_SLOTS]) != '0) return 1'b0;
+      seen |= own_slots[e*NUM_SLOTS+:NUM_SLOTS];
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit imgs_exclusive();
+    logic [NUM_IMGS-1:0] seen = free_imgs_map;
+    for (int e = 0; e < NUM_OPS; e++) begin
+      if ((seen & own_imgs[e*NUM_IMGS+:NUM_IMGS]) != '0) return 1'b0;
+      seen |= own_imgs[e*NUM_IMGS+:NUM_IMGS];
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic int resv_slots_total();
+    int n = 0;
+    for (int e = 0; e < NUM_OPS; e++) n += int'(resv_slots[e*4+:4]);
+    return n;
+  endfunction
+
+  function automatic int resv_imgs_total();
+    int n = 0;
+    for (int e = 0; e < NUM_OPS; e++) n += int'(resv_imgs[e*4+:4]);
+    return n;
+  endfunction
+
+  function automatic bit tracker_disjoint();
+    for (int i = 0; i < NUM_WIDS; i++) begin
+      for (int j = i + 1; j < NUM_WIDS; j++) begin
+        if (trk_valid[i] && trk_valid[j] && trk_line[i*LINE_W+:LINE_W] == trk_line[j*LINE_W+:LINE_W]
+            && (trk_strb[i*VLENB+:VLENB] & trk_strb[j*VLENB+:VLENB]) != '0)
+          return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic int wcount_total();
+    int n = 0;
+    for (int e = 0; e < NUM_OPS; e++) n += int'(wcount[e*WCNT_W+:WCNT_W]);
+    return n;
+  endfunction
+
+  // Handshakes
+  a_pa_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pa_st_req_valid && !pa_st_req_ready && !(kill_valid && kill_ent[pa_ent])
+    |=> pa_st_req_valid && $stable(
+      pa_st_req_reg
+  ));
+  a_aw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_awvalid && !m_axi_awready
+    |=> m_axi_awvalid && $stable(
+      {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst}
+  ));
+  a_w_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_wvalid && !m_axi_wready
+    |=> m_axi_wvalid && $stable(
+      {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
+  ));
+  a_sl_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sl_valid && !sl_ready
+    |=> sl_valid && $stable(
+      {sl_end, sl_ent, sl_line, sl_bmask, sl_rel, sl_rot}
+  ));
+
+  // AXI fields and reset
+  a_aw_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_awvalid |-> m_axi_awlen == 8'd0 && m_axi_awsize == 3'($clog2(
+      VLENB
+  )) && m_axi_awburst == 2'b01 && m_axi_awaddr[$clog2(
+      VLENB
+  )-1:0] == '0 && m_axi_awid < NUM_WIDS && trk_valid[m_axi_awid[$clog2(
+      NUM_WIDS
+  )-1:0]]);
+  a_wlast :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> m_axi_wlast);
+  a_bready :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_bready);
+  a_b_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_bvalid |-> m_axi_bid < NUM_WIDS && trk_valid[m_axi_bid[$clog2(
+      NUM_WIDS
+  )-1:0]]);
+  // Outputs are registered, so they are checked from the second cycle of reset on
+  logic reset_seen = 1'b0;
+  always @(posedge clk) reset_seen <= !rst_n;
+
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n && reset_seen
+    |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready && !m_vrfb_valid && !pa_st_req_valid &&
+        !sl_ready && !cap_done_valid && !st_done_valid && !werr_valid);
+
+  // Queues
+  a_line_q_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) line_q_push |-> line_q_push_ready);
+  a_pa_rsp_known :
+  assert property (@(posedge clk) disable iff (!rst_n) pa_st_rsp_valid |-> pq_count != 3'd0);
+  a_pa_q_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pa_st_req_valid && pa_st_req_ready && !pa_st_rsp_valid |-> pq_count < 3'd4);
+
+  // Slots and images: each is free or owned by one store, and counts add up
+  a_slots_conserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    slot_owned_total() == NUM_SLOTS && slots_exclusive());
+  a_imgs_conserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    img_owned_total() == NUM_IMGS && imgs_exclusive());
+  a_slot_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    int'(st_free_slots) + resv_slots_total() == NUM_SLOTS);
+  a_img_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    int'(st_free_imgs) + resv_imgs_total() == NUM_IMGS);
+  a_alloc_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) st_alloc_valid |-> st_free_slots >= ($clog2(
+      NUM_SLOTS
+  ) + 1)'(st_alloc_rec[`OJV_OP_NREGS]) && st_free_imgs >= ($clog2(
+      NUM_IMGS
+  ) + 1)'(st_alloc_rec[`OJV_OP_NIMG]));
+
+  // Write tracker
+  a_tracker_disjoint :
+  assert property (@(posedge clk) disable iff (!rst_n) tracker_disjoint());
+  a_tracker_count :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(trk_valid) == wcount_total());
+  a_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) idle |-> trk_valid == '0);
+
+  // Kill: killed stores report nothing, perform items are never killed
+  a_cap_done_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cap_done_valid |-> !(kill_valid && kill_ent[cap_done_ent]));
+  a_st_done_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    st_done_valid |-> !(kill_valid && kill_ent[st_done_ent]));
+  a_sl_not_killed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sl_valid |-> !(kill_valid && kill_ent[sl_ent]));
+  a_cap_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cap_done_valid && cap_lo_valid && cap_hi_valid |-> cap_lo <= cap_hi);
+  a_werr_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    werr_valid |-> werr_cause == 4'd1 || werr_cause == 4'd2);
+
+  // Coverage
+  c_line_held :
+  cover property (@(posedge clk) disable iff (!rst_n) line_held);
+  c_kill_in_capture :
+  cover property (@(posedge clk) disable iff (!rst_n) kill_valid && pa_st_req_valid);
+  c_kill_mask_in_flight :
+  cover property (@(posedge clk) disable iff (!rst_n) kill_valid && pq_count != 3'd0);
+  c_end_item :
+  cover property (@(posedge clk) disable iff (!rst_n) sl_valid && sl_ready && sl_end && sl_bmask == '0);
+
+endmodule
+
+bind ojv_st ojv_st_chk #(
+    .VLEN     (VLEN),
+    .NUM_OPS  (NUM_OPS),
+    .NUM_SLOTS(NUM_SLOTS),
+    .NUM_IMGS (NUM_IMGS),
+    .NUM_WIDS (NUM_WIDS),
+    .PA_W     (PA_W),
+    .AXI_ID_W (AXI_ID_W)
+) u_ojv_st_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .kill_valid       (kill_valid),
+    .kill_ent         (kill_ent),
+    .st_free_slots    (st_free_slots),
+    .st_free_imgs     (st_free_imgs),
+    .st_alloc_valid   (st_alloc_valid),
+    .st_alloc_ent     (st_alloc_ent),
+    .st_alloc_rec     (st_alloc_rec),
+    .cap_done_valid   (cap_done_valid),
+    .cap_done_ent     (cap_done_ent),
+    .cap_lo_valid     (cap_lo_valid),
+    .cap_lo           (cap_lo),
+    .cap_hi_valid     (cap_hi_valid),
+    .cap_hi           (cap_hi),
+    .m_vrfb_valid     (m_vrfb_valid),
+    .pa_st_req_valid  (pa_st_req_valid),
+    .pa_st_req_ready  (pa_st_req_ready),
+    .pa_st_req_reg    (pa_st_req_reg),
+    .pa_st_rsp_valid  (pa_st_rsp_valid),
+    .sl_valid         (sl_valid),
+    .sl_ready         (sl_ready),
+    .sl_end           (sl_end),
+    .sl_ent           (sl_ent),
+    .sl_line          (sl_line),
+    .sl_bmask         (sl_bmask),
+    .sl_rel           (sl_rel),
+    .sl_rot           (sl_rot),
+    .m_axi_awvalid    (m_axi_awvalid),
+    .m_axi_awready    (m_axi_awready),
+    .m_axi_awid       (m_axi_awid),
+    .m_axi_awaddr     (m_axi_awaddr),
+    .m_axi_awlen      (m_axi_awlen),
+    .m_axi_awsize     (m_axi_awsize),
+    .m_axi_awburst    (m_axi_awburst),
+    .m_axi_wvalid     (m_axi_wvalid),
+    .m_axi_wready     (m_axi_wready),
+    .m_axi_wdata      (m_axi_wdata),
+    .m_axi_wstrb      (m_axi_wstrb),
+    .m_axi_wlast      (m_axi_wlast),
+    .m_axi_bvalid     (m_axi_bvalid),
+    .m_axi_bready     (m_axi_bready),
+    .m_axi_bid        (m_axi_bid),
+    .st_done_valid    (st_done_valid),
+    .st_done_ent      (st_done_ent),
+    .werr_valid       (werr_valid),
+    .werr_cause       (werr_cause),
+    .idle             (idle),
+    .line_q_push      (u_asm.sh_valid_reg),
+    .line_q_push_ready(u_asm.q_in_ready),
+    .pa_ent           (u_cap.pa_ent_reg),
+    .pq_count         (u_cap.pq_count_reg),
+    .free_slots_map   (u_cap.free_slots_reg),
+    .own_slots        (u_cap.own_slots_reg),
+    .resv_slots       (u_cap.resv_slots_reg),
+    .free_imgs_map    (u_cap.free_imgs_reg),
+    .own_imgs         (u_cap.own_imgs_reg),
+    .resv_imgs        (u_cap.resv_imgs_reg),
+    .trk_valid        (u_wtrk.trk_valid_reg),
+    .trk_line         (u_wtrk.trk_line_reg),
+    .trk_strb         (u_wtrk.trk_strb_reg),
+    .wcount           (u_wtrk.wcount_reg),
+    .line_held        (u_wtrk.q_valid & u_wtrk.q_is_line & u_wtrk.conflict)
+);

@@ -1,0 +1,870 @@
+// Unit testbench of ojv_st
+// Run: verilator --binary --timing --assert -j 0 -Wno-fatal --x-initial unique --x-assign unique +incdir+rtl rtl/ojv_st.v rtl/ojv_st_cap.v rtl/ojv_st_asm.v rtl/ojv_st_wtrk.v rtl/ojv_fifo.v rtl/ojv_ram_1r1w.v dv/chk/ojv_st_chk.sv dv/unit/st/tb_ojv_st.sv --top-module tb_ojv_st -Mdir build/st/tb && build/st/tb/Vtb_ojv_st +verilator+rand+reset+2 +verilator+seed+1
+`include "ojv_defs.vh"
+
+module tb_ojv_st;
+
+  localparam VLEN = 512;
+  localparam VLENB = 64;
+  localparam NUM_OPS = 8;
+  localparam NUM_SLOTS = 32;
+  localparam NUM_IMGS = 16;
+  localparam NUM_WIDS = 32;
+  localparam PA_W = 48;
+  localparam AXI_ID_W = 6;
+  localparam LINE_W = PA_W - 6;
+  localparam MAX_IMG = 4;
+
+  // Entry states of the ord model
+  localparam S_FREE = 0;
+  localparam S_CAPT = 1;
+  localparam S_DONE = 2;
+  localparam S_COMMIT = 3;
+  localparam S_PERF = 4;
+  localparam S_DRAIN = 5;
+
+  reg clk = 1'b0;
+  reg rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  // DUT ports
+  reg                    kill_valid;
+  reg  [    NUM_OPS-1:0] kill_ent;
+  wire [            5:0] st_free_slots;
+  wire [            4:0] st_free_imgs;
+  reg                    st_alloc_valid;
+  reg  [            2:0] st_alloc_ent;
+  reg  [  `OJV_OP_W-1:0] st_alloc_rec;
+  reg  [`OJV_ELEM_W-1:0] st_alloc_split;
+  wire                   cap_done_valid;
+  wire [            2:0] cap_done_ent;
+  wire                   cap_lo_valid;
+  wire [`OJV_ELEM_W-1:0] cap_lo;
+  wire                   cap_hi_valid;
+  wire [`OJV_ELEM_W-1:0] cap_hi;
+  wire                   m_vrfb_valid;
+  wire [            6:0] m_vrfb_reg;
+  reg  [       VLEN-1:0] s_vrfb_data;
+  wire                   pa_st_req_valid;
+  reg                    pa_st_req_ready;
+  wire [            6:0] pa_st_req_reg;
+  reg                    pa_st_rsp_valid;
+  reg  [       VLEN-1:0] s_vrfa_data;
+  reg                    img_rd_valid;
+  reg  [            2:0] img_rd_ent;
+  reg  [            3:0] img_rd_idx;
+  wire [       VLEN-1:0] img_rd_data;
+  reg                    sl_valid;
+  wire                   sl_ready;
+  reg                    sl_end;
+  reg  [            2:0] sl_ent;
+  reg  [     LINE_W-1:0] sl_line;
+  reg  [      VLENB-1:0] sl_bmask;
+  reg  [            3:0] sl_rel;
+  reg  [            5:0] sl_rot;
+  wire                   m_axi_awvalid;
+  reg                    m_axi_awready;
+  wire [   AXI_ID_W-1:0] m_axi_awid;
+  wire [       PA_W-1:0] m_axi_awaddr;
+  wire [            7:0] m_axi_awlen;
+  wire [            2:0] m_axi_awsize;
+  wire [            1:0] m_axi_awburst;
+  wire                   m_axi_wvalid;
+  reg                    m_axi_wready;
+  wire [       VLEN-1:0] m_axi_wdata;
+  wire [      VLENB-1:0] m_axi_wstrb;
+  wire                   m_axi_wlast;
+  reg                    m_axi_bvalid;
+  wire                   m_axi_bready;
+  reg  [   AXI_ID_W-1:0] m_axi_bid;
+  reg  [            1:0] m_axi_bresp;
+  wire                   st_done_valid;
+  wire [            2:0] st_done_ent;
+  wire                   werr_valid;
+  wire [            3:0] werr_cause;
+  wire [     LINE_W-1:0] werr_line;
+  wire                   idle;
+
+  ojv_st #(
+      .VLEN     (VLEN),
+      .NUM_OPS  (NUM_OPS),
+      .NUM_SLOTS(NUM_SLOTS),
+      .NUM_IMGS (NUM_IMGS),
+      .NUM_WIDS (NUM_WIDS),
+      .PA_W     (PA_W),
+      .AXI_ID_W (AXI_ID_W)
+  ) dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .kill_valid     (kill_valid),
+      .kill_ent       (kill_ent),
+      .st_free_slots  (st_free_slots),
+      .st_free_imgs   (st_free_imgs),
+      .st_alloc_valid (st_alloc_valid),
+      .st_alloc_ent   (st_alloc_ent),
+      .st_alloc_rec   (st_alloc_rec),
+      .st_alloc_split (st_alloc_split),
+      .cap_done_valid (cap_done_valid),
+      .cap_done_ent   (cap_done_ent),
+      .cap_lo_valid   (cap_lo_valid),
+      .cap_lo         (cap_lo),
+      .cap_hi_valid   (cap_hi_valid),
+      .cap_hi         (cap_hi),
+      .m_vrfb_valid   (m_vrfb_valid),
+      .m_vrfb_reg     (m_vrfb_reg),
+      .s_vrfb_data    (s_vrfb_data),
+      .pa_st_req_valid(pa_st_req_valid),
+      .pa_st_req_ready(pa_st_req_ready),
+      .pa_st_req_reg  (pa_st_req_reg),
+      .pa_st_rsp_valid(pa_st_rsp_valid),
+      .s_vrfa_data    (s_vrfa_data),
+      .img_rd_valid   (img_rd_valid),
+      .img_rd_ent     (img_rd_ent),
+      .img_rd_idx     (img_rd_idx),
+      .img_rd_data    (img_rd_data),
+      .sl_valid       (sl_valid),
+      .sl_ready       (sl_ready),
+      .sl_end         (sl_end),
+      .sl_ent         (sl_ent),
+      .sl_line        (sl_line),
+      .sl_bmask       (sl_bmask),
+      .sl_rel         (sl_rel),
+      .sl_rot         (sl_rot),
+      .m_axi_awvalid  (m_axi_awvalid),
+      .m_axi_awready  (m_axi_awready),
+      .m_axi_awid     (m_axi_awid),
+      .m_axi_awaddr   (m_axi_awaddr),
+      .m_axi_awlen    (m_axi_awlen),
+      .m_axi_awsize   (m_axi_awsize),
+      .m_axi_awburst  (m_axi_awburst),
+      .m_axi_wvalid   (m_axi_wvalid),
+      .m_axi_wready   (m_axi_wready),
+      .m_axi_wdata    (m_axi_wdata),
+      .m_axi_wstrb    (m_axi_wstrb),
+      .m_axi_wlast    (m_axi_wlast),
+      .m_axi_bvalid   (m_axi_bvalid),
+      .m_axi_bready   (m_axi_bready),
+      .m_axi_bid      (m_axi_bid),
+      .m_axi_bresp    (m_axi_bresp),
+      .st_done_valid  (st_done_valid),
+      .st_done_ent    (st_done_ent),
+      .werr_valid     (werr_valid),
+      .werr_cause     (werr_cause),
+      .werr_line      (werr_line),
+      .wr_wdog_limit  (16'h1000),
+      .idle           (idle)
+  );
+
+  // Results
+  integer passed = 0;
+  integer failed = 0;
+  integer cycle = 0;
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= 20) $display("FAIL cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  // VRF model
+  logic [VLEN-1:0] vrf[128];
+  logic [6:0] pb_pipe_reg[2];
+  logic pb_pipe_valid[2];
+  logic [6:0] pa_pipe_reg[2];
+  logic pa_pipe_valid[2];
+
+  // Store records of the ord model, by entry
+  int st_state[NUM_OPS];
+  int st_seq[NUM_OPS];
+  int st_id[NUM_OPS];
+  bit st_vm[NUM_OPS];
+  int st_eew[NUM_OPS];
+  int st_evl[NUM_OPS];
+  int st_vstart[NUM_OPS];
+  int st_nregs[NUM_OPS];
+  int st_nimg[NUM_OPS];
+  int st_split[NUM_OPS];
+  logic [63:0] st_base[NUM_OPS];
+  logic [6:0] st_vd[NUM_OPS];
+  logic [6:0] st_vmask[NUM_OPS];
+  logic [6:0] st_vs2[NUM_OPS];
+  logic [VLEN-1:0] st_data[NUM_OPS][8];
+  logic [VLEN-1:0] st_img[NUM_OPS][MAX_IMG];
+  int st_lines_left[NUM_OPS];
+  int st_wr_inflight[NUM_OPS];
+  int seq_next = 0;
+  int stores_made = 0;
+  int stores_done = 0;
+  int stores_killed = 0;
+
+  // Perform order and the current pass
+  int perf_q[$];
+  int cur_ent = -1;
+  logic [LINE_W-1:0] item_line[$];
+  logic [VLENB-1:0] item_bmask[$];
+  logic [3:0] item_rel[$];
+  logic [5:0] item_rot[$];
+  bit item_end[$];
+
+  // Expected writes, in order
+  logic [LINE_W-1:0] exp_line[$];
+  logic [VLENB-1:0] exp_strb[$];
+  logic [VLEN-1:0] exp_data[$];
+  int exp_ent[$];
+
+  // AXI slave model
+  int aw_id_q[$];
+  logic [PA_W-1:0] aw_addr_q[$];
+  logic [VLEN-1:0] w_data_q[$];
+  logic [VLENB-1:0] w_strb_q[$];
+  bit fly_valid[NUM_WIDS];
+  logic [LINE_W-1:0] fly_line[NUM_WIDS];
+  logic [VLENB-1:0] fly_strb[NUM_WIDS];
+  int fly_ent[NUM_WIDS];
+  bit fly_paired[NUM_WIDS];
+  int fly_due[NUM_WIDS];
+  int b_lat_min = 1;
+  int b_lat_max = 30;
+  int ready_pct = 70;
+  int err_pct = 10;
+  int werr_exp_q[$];
+  logic [LINE_W-1:0] werr_line_q[$];
+  int writes_seen = 0;
+  int holds_seen = 0;
+  int held_cycles = 0;
+  int capt_kills = 0;
+
+  // Image read checks
+  logic [VLEN-1:0] ir_exp[$];
+  int ir_due[$];
+
+  // Traffic knobs
+  int kill_pct = 0;
+  int commit_pct = 50;
+  int sl_pct = 80;
+  bit sl_hold = 1'b0;
+  bit gen_on = 1'b0;
+  int gen_mode = 0;
+  int gen_count = 0;
+  int overlap_base = 0;
+
+  int overlap_base_list[2] = '{0, 8};
+
+  // Throughput window
+  int tp_first = -1;
+  int tp_last = -1;
+  int tp_lines = 0;
+  bit tp_on = 1'b0;
+
+  function automatic int first_active(int e, int from);
+    for (int i = from; i < st_evl[e]; i++) begin
+      if (i >= st_vstart[e] && (st_vm[e] || st_img[e][0][i])) return i;
+    end
+    return -1;
+  endfunction
+
+  // New store: pick fields and snapshot its operands
+  task automatic make_store(input int e);
+    int kind;
+    int vlmax;
+    logic [63:0] start_a;
+    logic [63:0] end_a;
+    kind = $urandom_range(0, 9);
+    st_vm[e] = 1'b1;
+    st_vstart[e] = 0;
+    if (gen_mode == 2) begin
+      st_eew[e]   = 3;
+      st_nregs[e] = 8;
+      st_evl[e]   = 64;
+    end else if (kind < 6) begin
+      st_eew[e] = $urandom_range(0, 3);
+      st_nregs[e] = 1 << $urandom_range(0, 3);
+      vlmax = (st_nregs[e] * VLENB) >> st_eew[e];
+      st_evl[e] = $urandom_range(1, vlmax);
+      st_vm[e] = $urandom_range(0, 1);
+      if ($urandom_range(0, 3) == 0) st_vstart[e] = $urandom_range(0, st_evl[e] - 1);
+    end else if (kind < 8) begin
+      st_eew[e]   = $urandom_range(0, 3);
+      st_nregs[e] = 1 << $urandom_range(0, 3);
+      st_evl[e]   = (st_nregs[e] * VLENB) >> st_eew[e];
+      if ($urandom_range(0, 3) == 0) st_vstart[e] = $urandom_range(0, st_evl[e] - 1);
+    end else begin
+      st_eew[e]   = 0;
+      st_nregs[e] = 1;
+      st_evl[e]   = $urandom_range(1, 64);
+    end
+    st_nimg[e] = (st_vm[e] ? 0 : 1);
+    if (gen_mode != 2 && $urandom_range(0, 4) == 0) st_nimg[e] += $urandom_range(1, 2);
+    st_vd[e] = 7'($urandom_range(0, 127 / st_nregs[e]) * st_nregs[e]);
+    st_vmask[e] = 7'($urandom_range(0, 127));
+    st_vs2[e] = 7'($urandom_range(0, 125));
+
+    // Base: near page ends now and then, a small window in the overlap phase
+    if (gen_mode == 1) begin
+      st_base[e] = 64'h0000_2000_0000 + 64'(overlap_base) + 64'($urandom_range(0, 200));
+    end else if (gen_mode == 2) begin
+      st_base[e] = 64'h0000_3000_0000 + 64'(stores_made) * 512 + 64'(overlap_base);
+    end else if ($urandom_range(0, 2) == 0) begin
+      st_base[e] = 64'h0000_1000_0000 + 64'($urandom_range(1, 64)) * 4096 -
+          64'($urandom_range(0, 600));
+    end else begin
+      st_base[e] = 64'h0000_1000_0000 + 64'($urandom_range(0, 1 << 20));
+    end
+    start_a = st_base[e] + 64'(st_vstart[e] << st_eew[e]);
+    end_a   = st_base[e] + 64'(st_evl[e] << st_eew[e]);
+    if (((end_a - 1) >> 12) != (start_a >> 12)) begin
+      st_split[e] = int'((((end_a - 1) & ~64'hFFF) - st_base[e]) >> st_eew[e]);
+    end else begin
+      st_split[e] = st_evl[e];
+    end
+
+    for (int r = 0; r < 8; r++) st_data[e][r] = (r < st_nregs[e]) ? vrf[st_vd[e]+7'(r)] : '0;
+    for (int j = 0; j < MAX_IMG; j++) begin
+      if (j >= st_nimg[e]) st_img[e][j] = '0;
+      else if (!st_vm[e] && j == 0) st_img[e][j] = vrf[st_vmask[e]];
+      else if (!st_vm[e]) st_img[e][j] = vrf[st_vs2[e]+7'(j-1)];
+      else st_img[e][j] = vrf[st_vs2[e]+7'(j)];
+    end
+  endtask
+
+  // Line items of a perform pass, as the AGU and xlat would send them
+  task automatic make_items(input int e);
+    logic [63:0] start_a;
+    logic [63:0] end_a;
+    logic [63:0] la;
+    logic [63:0] d;
+    logic [VLENB-1:0] bm;
+    logic [VLENB-1:0] trim;
+    int el;
+    bit any;
+    bit last_is_line;
+    item_line.delete();
+    item_bmask.delete();
+    item_rel.delete();
+    item_rot.delete();
+    item_end.delete();
+    start_a = st_base[e] + 64'(st_vstart[e] << st_eew[e]);
+    end_a = st_base[e] + 64'(st_evl[e] << st_eew[e]);
+    last_is_line = 1'b0;
+    for (la = start_a & ~64'h3F; la < end_a; la += 64) begin
+      bm = '0;
+      for (int k = 0; k < VLENB; k++) begin
+        d  = la + 64'(k) - st_base[e];
+        el = int'(d >> st_eew[e]);
+        if (la + 64'(k) >= st_base[e] && el >= st_vstart[e] && el < st_evl[e] &&
+            (st_vm[e] || st_img[e][0][el]))
+          bm[k] = 1'b1;
+      end
+      if (gen_mode != 2 && $urandom_range(0, 9) == 0) begin
+        trim = {$urandom(), $urandom()};
+        bm &= trim;
+      end
+      any = |bm;
+      last_is_line = any;
+      if (any) begin
+        item_line.push_back(la[PA_W-1:6]);
+        item_bmask.push_back(bm);
+        item_rel.push_back(4'((la - (st_base[e] & ~64'h3F)) >> 6));
+        item_rot.push_back(st_base[e][5:0]);
+        item_end.push_back(1'b0);
+      end
+    end
+    if (last_is_line && $urandom_range(0, 1) == 0) begin
+      item_end[item_end.size()-1] = 1'b1;
+    end else begin
+      item_line.push_back('0);
+      item_bmask.push_back('0);
+      item_rel.push_back('0);
+      item_rot.push_back('0);
+      item_end.push_back(1'b1);
+    end
+    st_lines_left[e] = 0;
+  endtask
+
+  function automatic logic [VLEN-1:0] line_data(int e, logic [LINE_W-1:0] line);
+    logic [VLEN-1:0] v;
+    logic [63:0] d;
+    v = '0;
+    for (int k = 0; k < VLENB; k++) begin
+      d = {line, 6'd0} + 64'(k) - st_base[e];
+      if ({line, 6'd0} + 64'(k) >= st_base[e] && d < 64'(st_nregs[e] * 64))
+        v[k*8+:8] = st_data[e][d>>6][(d&63)*8+:8];
+    end
+    return v;
+  endfunction
+
+  function automatic bit strobed_equal(logic [VLEN-1:0] a, logic [VLEN-1:0] b, logic [VLENB-1:0] s);
+    for (int k = 0; k < VLENB; k++) begin
+      if (s[k] && a[k*8+:8] !== b[k*8+:8]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit reg_in_capture(logic [6:0] r);
+    for (int e = 0; e < NUM_OPS; e++) begin
+      if (st_state[e] == S_CAPT) begin
+        if (int'(r) >= int'(st_vd[e]) && int'(r) < int'(st_vd[e]) + st_nregs[e]) return 1'b1;
+        if (st_nimg[e] > 0 && (r == st_vmask[e] ||
+            (int'(r) >= int'(st_vs2[e]) && int'(r) < int'(st_vs2[e]) + MAX_IMG)))
+          return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Inputs of one cycle, driven just after the clock edge
+  task automatic drive();
+    int free_e;
+    int kx;
+    int oldest;
+    int cand[$];
+    kill_valid = 1'b0;
+    kill_ent = '0;
+    st_alloc_valid = 1'b0;
+    st_alloc_rec = '0;
+    img_rd_valid = 1'b0;
+    img_rd_ent = $urandom();
+    img_rd_idx = $urandom();
+
+    // Kill of the youngest uncommitted stores
+    if (kill_pct > 0 && $urandom_range(0, 99) < kill_pct) begin
+      cand.delete();
+      for (int e = 0; e < NUM_OPS; e++)
+      if (st_state[e] == S_CAPT || st_state[e] == S_DONE) cand.push_back(e);
+      if (cand.size() > 0) begin
+        kx = cand[$urandom_range(0, cand.size()-1)];
+        kill_valid = 1'b1;
+        for (int e = 0; e < NUM_OPS; e++)
+        if ((st_state[e] == S_CAPT || st_state[e] == S_DONE) && st_seq[e] >= st_seq[kx])
+          kill_ent[e] = 1'b1;
+      end
+    end
+
+    // Reservation, checked against the free counts as ord does
+    if (!kill_valid && gen_on && gen_count > 0) begin
+      free_e = -1;
+      for (int e = NUM_OPS - 1; e >= 0; e--) if (st_state[e] == S_FREE) free_e = e;
+      if (free_e >= 0) begin
+        make_store(free_e);
+        if (st_free_slots >= 6'(st_nregs[free_e]) && st_free_imgs >= 5'(st_nimg[free_e])) begin
+          st_alloc_valid = 1'b1;
+          st_alloc_ent = 3'(free_e);
+          st_alloc_rec[`OJV_OP_VM] = st_vm[free_e];
+          st_alloc_rec[`OJV_OP_EEW] = 2'(st_eew[free_e]);
+          st_alloc_rec[`OJV_OP_EVL] = 10'(st_evl[free_e]);
+          st_alloc_rec[`OJV_OP_VSTART] = 10'(st_vstart[free_e]);
+          st_alloc_rec[`OJV_OP_BASE] = st_base[free_e];
+          st_alloc_rec[`OJV_OP_VD] = st_vd[free_e];
+          st_alloc_rec[`OJV_OP_VMASK] = st_vmask[free_e];
+          st_alloc_rec[`OJV_OP_VS2] = st_vs2[free_e];
+          st_alloc_rec[`OJV_OP_NREGS] = 4'(st_nregs[free_e]);
+          st_alloc_rec[`OJV_OP_NIMG] = 4'(st_nimg[free_e]);
+          st_alloc_rec[`OJV_OP_STORE] = 1'b1;
+          st_alloc_split = 10'(st_split[free_e]);
+        end
+      end
+    end
+
+    // Image read of a captured store
+    if ($urandom_range(0, 3) == 0) begin
+      cand.delete();
+      for (int e = 0; e < NUM_OPS; e++)
+      if (st_state[e] >= S_DONE && st_state[e] <= S_PERF && st_nimg[e] > 0 &&
+            !(kill_valid && kill_ent[e]))
+        cand.push_back(e);
+      if (cand.size() > 0) begin
+        kx = cand[$urandom_range(0, cand.size()-1)];
+        img_rd_valid = 1'b1;
+        img_rd_ent = 3'(kx);
+        img_rd_idx = 4'($urandom_range(0, st_nimg[kx] - 1));
+      end
+    end
+
+    // Store line stream
+    sl_valid = 1'b0;
+    if (cur_ent < 0 && perf_q.size() > 0) begin
+      cur_ent = perf_q.pop_front();
+      st_state[cur_ent] = S_PERF;
+      make_items(cur_ent);
+    end
+    if (cur_ent >= 0 && item_line.size() > 0 && (sl_hold || $urandom_range(0, 99) < sl_pct)) begin
+      sl_valid = 1'b1;
+      sl_end   = item_end[0];
+      sl_ent   = 3'(cur_ent);
+      sl_line  = item_line[0];
+      sl_bmask = item_bmask[0];
+      sl_rel   = item_rel[0];
+      sl_rot   = item_rot[0];
+    end else begin
+      sl_end   = $urandom();
+      sl_ent   = $urandom();
+      sl_line  = {$urandom(), $urandom()};
+      sl_bmask = {$urandom(), $urandom()};
+      sl_rel   = $urandom();
+      sl_rot   = $urandom();
+    end
+
+    // VRF ports
+    s_vrfb_data = pb_pipe_valid[1] ? vrf[pb_pipe_reg[1]] : {16{$urandom()}};
+    pa_st_rsp_valid = pa_pipe_valid[1];
+    s_vrfa_data = pa_pipe_valid[1] ? vrf[pa_pipe_reg[1]] : {16{$urandom()}};
+    pa_st_req_ready = ($urandom_range(0, 99) < 60);
+
+    // AXI slave
+    m_axi_awready = ($urandom_range(0, 99) < ready_pct);
+    m_axi_wready = ($urandom_range(0, 99) < ready_pct);
+    m_axi_bvalid = 1'b0;
+    m_axi_bid = '0;
+    m_axi_bresp = 2'b00;
+    cand.delete();
+    for (int i = 0; i < NUM_WIDS; i++)
+      if (fly_valid[i] && fly_paired[i] && fly_due[i] <= cycle) cand.push_back(i);
+    if (cand.size() > 0) begin
+      kx = cand[$urandom_range(0, cand.size()-1)];
+      m_axi_bvalid = 1'b1;
+      m_axi_bid = 6'(kx);
+      if ($urandom_range(0, 99) < err_pct) m_axi_bresp = $urandom_range(0, 1) ? 2'b10 : 2'b11;
+    end
+  endtask
+
+  // Outputs and handshakes of the cycle, sampled before the next edge
+  task automatic sample ();
+    int e;
+    int id;
+    logic [VLENB-1:0] s;
+    int lo_e;
+    int hi_e;
+    bit reuse;
+    reuse = 1'b0;
+
+    // Expected write errors from the previous cycle's B
+    if (werr_exp_q.size() > 0) begin
+      check(werr_valid && werr_cause == 4'(werr_exp_q[0]) && werr_line == werr_line_q[0], $sformatf(
+            "werr cause %0d line %h, want %0d %h",
+            werr_cause,
+            werr_line,
+            werr_exp_q[0],
+            werr_line_q[0]
+            ));
+      void'(werr_exp_q.pop_front());
+      void'(werr_line_q.pop_front());
+    end else begin
+      check(!werr_valid, "werr without an error response");
+    end
+
+    // Capture done
+    if (cap_done_valid) begin
+      e = cap_done_ent;
+      check(st_state[e] == S_CAPT && !(kill_valid && kill_ent[e]), $sformatf(
+            "cap_done for entry %0d in state %0d", e, st_state[e]));
+      if (!st_vm[e]) begin
+        lo_e = first_active(e, st_vstart[e]);
+        hi_e = first_active(e, st_split[e]);
+        check(cap_lo_valid == (lo_e >= 0) && (lo_e < 0 || cap_lo == 10'(lo_e)), $sformatf(
+              "cap_lo %0d/%0d want %0d", cap_lo_valid, cap_lo, lo_e));
+        check(cap_hi_valid == (hi_e >= 0) && (hi_e < 0 || cap_hi == 10'(hi_e)), $sformatf(
+              "cap_hi %0d/%0d want %0d", cap_hi_valid, cap_hi, hi_e));
+      end
+      st_state[e] = S_DONE;
+      reuse = 1'b1;
+    end
+
+    // Image read data two cycles after the request
+    if (ir_due.size() > 0 && ir_due[0] == cycle) begin
+      check(img_rd_data === ir_exp[0], "image read data");
+      void'(ir_due.pop_front());
+      void'(ir_exp.pop_front());
+    end
+    if (img_rd_valid) begin
+      ir_due.push_back(cycle + 2);
+      ir_exp.push_back(st_img[img_rd_ent][img_rd_idx]);
+    end
+
+    // Kill frees the entries at once
+    if (kill_valid) begin
+      for (int k = 0; k < NUM_OPS; k++) begin
+        if (kill_ent[k]) begin
+          if (st_state[k] == S_CAPT) capt_kills++;
+          st_state[k] = S_FREE;
+          stores_killed++;
+        end
+      end
+    end
+
+    // Store done
+    if (st_done_valid) begin
+      e = st_done_ent;
+      check(st_state[e] == S_DRAIN && st_wr_inflight[e] == 0 && st_lines_left[e] == 0, $sformatf(
+            "st_done entry %0d state %0d inflight %0d left %0d",
+            e,
+            st_state[e],
+            st_wr_inflight[e],
+            st_lines_left[e]
+            ));
+      st_state[e] = S_FREE;
+      stores_done++;
+    end
+
+    if (st_alloc_valid) begin
+      st_state[st_alloc_ent] = S_CAPT;
+      st_seq[st_alloc_ent] = seq_next++;
+      st_wr_inflight[st_alloc_ent] = 0;
+      stores_made++;
+      gen_count--;
+    end
+
+    // Commit the oldest captured store now and then
+    e = -1;
+    for (int k = 0; k < NUM_OPS; k++) begin
+      if ((st_state[k] == S_CAPT || st_state[k] == S_DONE) && (e < 0 || st_seq[k] < st_seq[e]))
+        e = k;
+    end
+    if (e >= 0 && st_state[e] == S_DONE && $urandom_range(0, 99) < commit_pct) begin
+      st_state[e] = S_COMMIT;
+      perf_q.push_back(e);
+    end
+
+    // Store items; an offered item stays until taken
+    sl_hold = sl_valid && !sl_ready;
+    if (sl_valid && sl_ready) begin
+      if (sl_bmask != '0) begin
+        exp_line.push_back(sl_line);
+        exp_strb.push_back(sl_bmask);
+        exp_data.push_back(line_data(cur_ent, sl_line));
+        exp_ent.push_back(cur_ent);
+        st_lines_left[cur_ent]++;
+      end
+      void'(item_line.pop_front());
+      void'(item_bmask.pop_front());
+      void'(item_rel.pop_front());
+      void'(item_rot.pop_front());
+      void'(item_end.pop_front());
+      if (sl_end) begin
+        st_state[cur_ent] = S_DRAIN;
+        cur_ent = -1;
+      end
+    end
+
+    // VRF request pipes
+    pb_pipe_valid[1] = pb_pipe_valid[0];
+    pb_pipe_reg[1]   = pb_pipe_reg[0];
+    pb_pipe_valid[0] = m_vrfb_valid;
+    pb_pipe_reg[0]   = m_vrfb_reg;
+    pa_pipe_valid[1] = pa_pipe_valid[0];
+    pa_pipe_reg[1]   = pa_pipe_reg[0];
+    pa_pipe_valid[0] = pa_st_req_valid && pa_st_req_ready;
+    pa_pipe_reg[0]   = pa_st_req_reg;
+
+    // AW and W
+    check(m_axi_bready, "bready low");
+    if (m_axi_awvalid && m_axi_awready) begin
+      id = int'(m_axi_awid);
+      s  = m_axi_wvalid ? m_axi_wstrb : w_strb_q[0];
+      check(
+          m_axi_awlen == 0 && m_axi_awsize == 3'd6 && m_axi_awburst == 2'b01 &&
+                m_axi_awaddr[5:0] == 0 && id < NUM_WIDS && !fly_valid[id],
+          $sformatf("AW fields id %0d", id));
+      for (int i = 0; i < NUM_WIDS; i++) begin
+        if (fly_valid[i] && fly_line[i] == m_axi_awaddr[PA_W-1:6]) begin
+          holds_seen++;
+          check((fly_strb[i] & s) == '0, $sformatf("write %0d overlaps write %0d in flight", id, i
+                ));
+        end
+      end
+      fly_valid[id]  = 1'b1;
+      fly_line[id]   = m_axi_awaddr[PA_W-1:6];
+      fly_strb[id]   = s;
+      fly_paired[id] = 1'b0;
+      aw_id_q.push_back(id);
+      aw_addr_q.push_back(m_axi_awaddr);
+      writes_seen++;
+      if (tp_on) begin
+        if (tp_first < 0) tp_first = cycle;
+        tp_last = cycle;
+        tp_lines++;
+      end
+    end
+    if (m_axi_wvalid && m_axi_wready) begin
+      check(m_axi_wlast, "wlast low");
+      w_data_q.push_back(m_axi_wdata);
+      w_strb_q.push_back(m_axi_wstrb);
+    end
+    while (aw_id_q.size() > 0 && w_data_q.size() > 0) begin
+      id = aw_id_q.pop_front();
+      if (exp_line.size() == 0) begin
+        check(1'b0, "write with nothing expected");
+      end else begin
+        check(aw_addr_q[0][PA_W-1:6] == exp_line[0] && w_strb_q[0] == exp_strb[0] && strobed_equal(
+              w_data_q[0], exp_data[0], exp_strb[0]), $sformatf(
+              "write line %h strb %h, want line %h strb %h",
+              aw_addr_q[0][PA_W-1:6],
+              w_strb_q[0],
+              exp_line[0],
+              exp_strb[0]
+              ));
+        if (!strobed_equal(w_data_q[0], exp_data[0], exp_strb[0]) && failed < 20) begin
+          for (int k = 0; k < VLENB; k++)
+          if (exp_strb[0][k] && w_data_q[0][k*8+:8] !== exp_data[0][k*8+:8])
+            $display(
+                "  byte %0d got %h want %h ent %0d base %h vd %0d nregs %0d",
+                k,
+                w_data_q[0][k*8+:8],
+                exp_data[0][k*8+:8],
+                exp_ent[0],
+                st_base[exp_ent[0]],
+                st_vd[exp_ent[0]],
+                st_nregs[exp_ent[0]]
+            );
+        end
+        fly_ent[id] = exp_ent[0];
+        st_wr_inflight[exp_ent[0]]++;
+        st_lines_left[exp_ent[0]]--;
+        void'(exp_line.pop_front());
+        void'(exp_strb.pop_front());
+        void'(exp_data.pop_front());
+        void'(exp_ent.pop_front());
+      end
+      fly_paired[id] = 1'b1;
+      fly_due[id] = cycle + $urandom_range(b_lat_min, b_lat_max);
+      void'(aw_addr_q.pop_front());
+      void'(w_data_q.pop_front());
+      void'(w_strb_q.pop_front());
+    end
+
+    // Lines held back by a write in flight (a coverage count only)
+    if (dut.u_wtrk.q_valid && dut.u_wtrk.q_is_line && dut.u_wtrk.conflict) held_cycles++;
+
+    // Vector issue may reuse registers once no capture needs them
+    if (reuse) begin
+      for (int k = 0; k < 4; k++) begin
+        lo_e = $urandom_range(0, 127);
+        if (!reg_in_capture(7'(lo_e))) vrf[lo_e] = {16{$urandom()}};
+      end
+    end
+
+    // B
+    if (m_axi_bvalid) begin
+      id = int'(m_axi_bid);
+      fly_valid[id] = 1'b0;
+      st_wr_inflight[fly_ent[id]]--;
+      if (m_axi_bresp == 2'b10 || m_axi_bresp == 2'b11) begin
+        werr_exp_q.push_back(m_axi_bresp == 2'b10 ? 1 : 2);
+        werr_line_q.push_back(fly_line[id]);
+      end
+    end
+  endtask
+
+  task automatic step();
+    @(posedge clk);
+    #1;
+    cycle++;
+    drive();
+    @(negedge clk);
+    sample ();
+  endtask
+
+  function automatic bit all_quiet();
+    for (int e = 0; e < NUM_OPS; e++) if (st_state[e] != S_FREE) return 1'b0;
+    return (cur_ent < 0) && (perf_q.size() == 0);
+  endfunction
+
+  // Run a batch of stores and wait for every one to finish
+  task automatic run_batch(input int count, input int limit);
+    int t;
+    gen_on = 1'b1;
+    gen_count = count;
+    t = 0;
+    while ((gen_count > 0 || !all_quiet()) && t < limit) begin
+      if (gen_mode == 1 && $urandom_range(0, 15) == 0) overlap_base = $urandom_range(0, 3) * 64;
+      step();
+      t++;
+    end
+    gen_on = 1'b0;
+    check(t < limit, $sformatf("batch finished within %0d cycles", limit));
+    kill_pct = 0;
+    repeat (40) step();
+    check(st_free_slots == NUM_SLOTS && st_free_imgs == NUM_IMGS, $sformatf(
+          "free counts %0d/%0d after batch", st_free_slots, st_free_imgs));
+    check(idle, "idle after batch");
+    check(exp_line.size() == 0, "all expected writes seen");
+  endtask
+
+  initial begin
+    void'($urandom(32'h5eed_0057));
+    for (int r = 0; r < 128; r++) vrf[r] = {16{$urandom()}};
+    for (int e = 0; e < NUM_OPS; e++) st_state[e] = S_FREE;
+    for (int i = 0; i < NUM_WIDS; i++) fly_valid[i] = 1'b0;
+    pb_pipe_valid[0] = 0;
+    pb_pipe_valid[1] = 0;
+    pa_pipe_valid[0] = 0;
+    pa_pipe_valid[1] = 0;
+    kill_valid = 0;
+    kill_ent = 0;
+    st_alloc_valid = 0;
+    st_alloc_ent = 0;
+    st_alloc_rec = 0;
+    st_alloc_split = 0;
+    sl_valid = 0;
+    img_rd_valid = 0;
+    m_axi_bvalid = 0;
+    m_axi_awready = 0;
+    m_axi_wready = 0;
+    pa_st_req_ready = 0;
+    pa_st_rsp_valid = 0;
+    repeat (5) @(posedge clk);
+    #1 rst_n = 1'b1;
+
+    // Random stores with kills, backpressure, out-of-order B and errors
+    gen_mode = 0;
+    kill_pct = 2;
+    run_batch(400, 40000);
+    $display("random: %0d stores, %0d done, %0d killed (%0d in capture), %0d writes", stores_made,
+             stores_done, stores_killed, capt_kills, writes_seen);
+    check(capt_kills > 10, "kills during capture were exercised");
+
+    // Many stores on a few lines, so strobes overlap
+    gen_mode = 1;
+    kill_pct = 1;
+    run_batch(200, 40000);
+    $display("overlap: %0d writes, %0d same-line meetings, %0d cycles held", writes_seen,
+             holds_seen, held_cycles);
+    check(held_cycles > 100, "overlap holds were exercised");
+
+    // LMUL-8 vse64 streams, aligned then misaligned, memory without backpressure
+    gen_mode = 2;
+    ready_pct = 100;
+    err_pct = 0;
+    b_lat_min = 20;
+    b_lat_max = 20;
+    commit_pct = 100;
+    sl_pct = 100;
+    foreach (overlap_base_list[i]) begin
+      overlap_base = overlap_base_list[i];
+      tp_on = 1'b1;
+      tp_first = -1;
+      tp_lines = 0;
+      run_batch(40, 20000);
+      tp_on = 1'b0;
+      $display("vse64 LMUL-8 base offset %0d: %0d lines in %0d cycles, %0.3f lines/cycle",
+               overlap_base, tp_lines, tp_last - tp_first + 1,
+               real'(tp_lines) / real'(tp_last - tp_first + 1));
+      check(real'(tp_lines) / real'(tp_last - tp_first + 1) >= 0.9,
+            "vse64 stream reaches 0.9 lines/cycle");
+    end
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_ojv_st failed");
+    $finish;
+  end
+
+  // Watchdog
+  initial begin
+    #10000000;
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "tb_ojv_st timed out");
+  end
+
+endmodule

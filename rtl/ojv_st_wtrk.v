@@ -1,0 +1,280 @@
+// Store write issue and write tracker
+//
+// We give each assembled line a tracker entry, whose number is the AWID, and
+// put AW and W out together, each held until its own ready. An entry keeps the
+// line address and strobes until B, and the line at the head of the queue
+// waits while it shares a strobed byte with a tracked write to the same line.
+// Per store we count writes in flight and report the store done once its last
+// item has passed and the count is zero.
+`include "ojv_defs.vh"
+
+module ojv_st_wtrk #(
+    parameter VLEN     = 512,
+    parameter NUM_OPS  = 8,
+    parameter NUM_WIDS = 32,
+    parameter PA_W     = 48,
+    parameter AXI_ID_W = 6
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input  wire                           q_valid,
+    output wire                           q_ready,
+    input  wire                           q_is_line,
+    input  wire                           q_end,
+    input  wire [    $clog2(NUM_OPS)-1:0] q_ent,
+    input  wire [PA_W-$clog2(VLEN/8)-1:0] q_line,
+    input  wire [             VLEN/8-1:0] q_strb,
+    input  wire [               VLEN-1:0] q_data,
+
+    output wire                m_axi_awvalid,
+    input  wire                m_axi_awready,
+    output wire [AXI_ID_W-1:0] m_axi_awid,
+    output wire [    PA_W-1:0] m_axi_awaddr,
+    output wire [         7:0] m_axi_awlen,
+    output wire [         2:0] m_axi_awsize,
+    output wire [         1:0] m_axi_awburst,
+    output wire                m_axi_wvalid,
+    input  wire                m_axi_wready,
+    output wire [    VLEN-1:0] m_axi_wdata,
+    output wire [  VLEN/8-1:0] m_axi_wstrb,
+    output wire                m_axi_wlast,
+    input  wire                m_axi_bvalid,
+    output wire                m_axi_bready,
+    // AWID is the tracker entry, so the upper BID bits are always zero
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [AXI_ID_W-1:0] m_axi_bid,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [         1:0] m_axi_bresp,
+
+    output wire                       st_done_valid,
+    output wire [$clog2(NUM_OPS)-1:0] st_done_ent,
+
+    output wire                           werr_valid,
+    output wire [                    3:0] werr_cause,
+    output wire [PA_W-$clog2(VLEN/8)-1:0] werr_line,
+
+    output wire idle
+);
+
+  localparam VLENB = VLEN / 8;
+  localparam ENT_W = $clog2(NUM_OPS);
+  localparam ROT_W = $clog2(VLENB);
+  localparam LINE_W = PA_W - ROT_W;
+  localparam WID_W = $clog2(NUM_WIDS);
+  localparam WCNT_W = WID_W + 1;
+  localparam [WCNT_W-1:0] WONE = 1;
+  localparam [3:0] WERR_SLVERR = 4'd1;
+  localparam [3:0] WERR_DECERR = 4'd2;
+
+  // Tracker entries
+  reg     [       NUM_WIDS-1:0] trk_valid_reg;
+  reg     [       NUM_WIDS-1:0] trk_valid_next;
+  reg     [NUM_WIDS*LINE_W-1:0] trk_line_reg;
+  reg     [NUM_WIDS*LINE_W-1:0] trk_line_next;
+  reg     [ NUM_WIDS*VLENB-1:0] trk_strb_reg;
+  reg     [ NUM_WIDS*VLENB-1:0] trk_strb_next;
+  reg     [ NUM_WIDS*ENT_W-1:0] trk_ent_reg;
+  reg     [ NUM_WIDS*ENT_W-1:0] trk_ent_next;
+
+  // AW and W being presented
+  reg                           out_valid_reg;
+  reg                           out_valid_next;
+  reg                           aw_pend_reg;
+  reg                           aw_pend_next;
+  reg                           w_pend_reg;
+  reg                           w_pend_next;
+  reg     [          WID_W-1:0] out_id_reg;
+  reg     [          WID_W-1:0] out_id_next;
+  reg     [         LINE_W-1:0] out_line_reg;
+  reg     [         LINE_W-1:0] out_line_next;
+  reg     [          VLENB-1:0] out_strb_reg;
+  reg     [          VLENB-1:0] out_strb_next;
+  reg     [           VLEN-1:0] out_data_reg;
+  reg     [           VLEN-1:0] out_data_next;
+
+  // Per-store writes in flight and end seen
+  reg     [ NUM_OPS*WCNT_W-1:0] wcount_reg;
+  reg     [ NUM_OPS*WCNT_W-1:0] wcount_next;
+  reg     [        NUM_OPS-1:0] ended_reg;
+  reg     [        NUM_OPS-1:0] ended_next;
+
+  reg                           done_valid_reg;
+  reg                           done_valid_next;
+  reg     [          ENT_W-1:0] done_ent_reg;
+  reg     [          ENT_W-1:0] done_ent_next;
+  reg                           werr_valid_reg;
+  reg                           werr_valid_next;
+  reg     [                3:0] werr_cause_reg;
+  reg     [                3:0] werr_cause_next;
+  reg     [         LINE_W-1:0] werr_line_reg;
+  reg     [         LINE_W-1:0] werr_line_next;
+
+  reg     [       NUM_WIDS-1:0] overlap;
+  reg                           conflict;
+  reg                           id_valid;
+  reg     [          WID_W-1:0] id_pick;
+  reg                           out_free;
+  reg                           move;
+  reg                           pop;
+  reg                           b_fire;
+  reg     [          WID_W-1:0] b_id;
+  reg     [          ENT_W-1:0] b_ent;
+  reg     [        NUM_OPS-1:0] cnt_inc;
+  reg     [        NUM_OPS-1:0] cnt_dec;
+  reg                           done_pick_valid;
+  reg     [          ENT_W-1:0] done_pick;
+  integer                       i;
+
+  // Overlap with tracked writes and a free entry
+  always @* begin
+    for (i = 0; i < NUM_WIDS; i = i + 1) begin
+      overlap[i] = trk_valid_reg[i] && (trk_line_reg[i*LINE_W+:LINE_W] == q_line) &&
+          ((trk_strb_reg[i*VLENB+:VLENB] & q_strb) != {VLENB{1'b0}});
+    end
+    conflict = |overlap;
+    id_valid = 1'b0;
+    id_pick  = {WID_W{1'b0}};
+    for (i = NUM_WIDS - 1; i >= 0; i = i - 1) begin
+      if (!trk_valid_reg[i]) begin
+        id_valid = 1'b1;
+        id_pick  = i[WID_W-1:0];
+      end
+    end
+    out_free = ~out_valid_reg | ((~aw_pend_reg | m_axi_awready) & (~w_pend_reg | m_axi_wready));
+    move = q_valid & q_is_line & ~conflict & id_valid & out_free;
+    pop = move | (q_valid & ~q_is_line);
+    b_fire = m_axi_bvalid & rst_n;
+    b_id = m_axi_bid[WID_W-1:0];
+    b_ent = trk_ent_reg[b_id*ENT_W+:ENT_W];
+  end
+
+  always @* begin
+    trk_valid_next  = trk_valid_reg;
+    trk_line_next   = trk_line_reg;
+    trk_strb_next   = trk_strb_reg;
+    trk_ent_next    = trk_ent_reg;
+    out_id_next     = out_id_reg;
+    out_line_next   = out_line_reg;
+    out_strb_next   = out_strb_reg;
+    out_data_next   = out_data_reg;
+    wcount_next     = wcount_reg;
+    ended_next      = ended_reg;
+    werr_valid_next = 1'b0;
+    werr_cause_next = (m_axi_bresp == `OJV_AXI_DECERR) ? WERR_DECERR : WERR_SLVERR;
+    werr_line_next  = trk_line_reg[b_id*LINE_W+:LINE_W];
+
+    // Handshakes of the line on the bus
+    aw_pend_next    = aw_pend_reg & ~m_axi_awready;
+    w_pend_next     = w_pend_reg & ~m_axi_wready;
+    out_valid_next  = out_valid_reg & (aw_pend_next | w_pend_next);
+
+    cnt_inc         = {NUM_OPS{1'b0}};
+    cnt_dec         = {NUM_OPS{1'b0}};
+    if (move) begin
+      trk_valid_next[id_pick] = 1'b1;
+      trk_line_next[id_pick*LINE_W+:LINE_W] = q_line;
+      trk_strb_next[id_pick*VLENB+:VLENB] = q_strb;
+      trk_ent_next[id_pick*ENT_W+:ENT_W] = q_ent;
+      out_valid_next = 1'b1;
+      aw_pend_next = 1'b1;
+      w_pend_next = 1'b1;
+      out_id_next = id_pick;
+      out_line_next = q_line;
+      out_strb_next = q_strb;
+      out_data_next = q_data;
+      cnt_inc[q_ent] = 1'b1;
+    end
+    if (pop && q_end) begin
+      ended_next[q_ent] = 1'b1;
+    end
+
+    // Write responses
+    if (b_fire) begin
+      trk_valid_next[b_id] = 1'b0;
+      cnt_dec[b_ent] = 1'b1;
+      werr_valid_next = (m_axi_bresp == `OJV_AXI_SLVERR) || (m_axi_bresp == `OJV_AXI_DECERR);
+    end
+    for (i = 0; i < NUM_OPS; i = i + 1) begin
+      if (cnt_inc[i] && !cnt_dec[i]) begin
+        wcount_next[i*WCNT_W+:WCNT_W] = wcount_reg[i*WCNT_W+:WCNT_W] + WONE;
+      end else if (!cnt_inc[i] && cnt_dec[i]) begin
+        wcount_next[i*WCNT_W+:WCNT_W] = wcount_reg[i*WCNT_W+:WCNT_W] - WONE;
+      end
+    end
+
+    // Store end, one per cycle
+    done_pick_valid = 1'b0;
+    done_pick = {ENT_W{1'b0}};
+    for (i = NUM_OPS - 1; i >= 0; i = i - 1) begin
+      if (ended_reg[i] && (wcount_reg[i*WCNT_W+:WCNT_W] == {WCNT_W{1'b0}})) begin
+        done_pick_valid = 1'b1;
+        done_pick = i[ENT_W-1:0];
+      end
+    end
+    done_valid_next = done_pick_valid;
+    done_ent_next   = done_pick;
+    if (done_pick_valid) begin
+      ended_next[done_pick] = 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      trk_valid_reg  <= {NUM_WIDS{1'b0}};
+      out_valid_reg  <= 1'b0;
+      aw_pend_reg    <= 1'b0;
+      w_pend_reg     <= 1'b0;
+      wcount_reg     <= {(NUM_OPS * WCNT_W) {1'b0}};
+      ended_reg      <= {NUM_OPS{1'b0}};
+      done_valid_reg <= 1'b0;
+      werr_valid_reg <= 1'b0;
+    end else begin
+      trk_valid_reg  <= trk_valid_next;
+      out_valid_reg  <= out_valid_next;
+      aw_pend_reg    <= aw_pend_next;
+      w_pend_reg     <= w_pend_next;
+      wcount_reg     <= wcount_next;
+      ended_reg      <= ended_next;
+      done_valid_reg <= done_valid_next;
+      werr_valid_reg <= werr_valid_next;
+    end
+  end
+
+  // Payload registers, not reset
+  always @(posedge clk) begin
+    trk_line_reg   <= trk_line_next;
+    trk_strb_reg   <= trk_strb_next;
+    trk_ent_reg    <= trk_ent_next;
+    out_id_reg     <= out_id_next;
+    out_line_reg   <= out_line_next;
+    out_strb_reg   <= out_strb_next;
+    out_data_reg   <= out_data_next;
+    done_ent_reg   <= done_ent_next;
+    werr_cause_reg <= werr_cause_next;
+    werr_line_reg  <= werr_line_next;
+  end
+
+  assign q_ready       = pop;
+
+  assign m_axi_awvalid = out_valid_reg & aw_pend_reg;
+  assign m_axi_awid    = {{(AXI_ID_W - WID_W) {1'b0}}, out_id_reg};
+  assign m_axi_awaddr  = {out_line_reg, {ROT_W{1'b0}}};
+  assign m_axi_awlen   = 8'd0;
+  assign m_axi_awsize  = ROT_W[2:0];
+  assign m_axi_awburst = 2'b01;
+  assign m_axi_wvalid  = out_valid_reg & w_pend_reg;
+  assign m_axi_wdata   = out_data_reg;
+  assign m_axi_wstrb   = out_strb_reg;
+  assign m_axi_wlast   = 1'b1;
+  assign m_axi_bready  = rst_n;
+
+  assign st_done_valid = done_valid_reg;
+  assign st_done_ent   = done_ent_reg;
+  assign werr_valid    = werr_valid_reg;
+  assign werr_cause    = werr_cause_reg;
+  assign werr_line     = werr_line_reg;
+
+  assign idle          = (trk_valid_reg == {NUM_WIDS{1'b0}}) & ~out_valid_reg;
+
+endmodule
