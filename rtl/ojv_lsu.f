@@ -6,6 +6,7 @@ rtl/ojv_disp.v
 rtl/ojv_ord.v
 rtl/ojv_agu_porta.v
 rtl/ojv_agu_contig.v
+rtl/ojv_agu_walk.v
 rtl/ojv_agu.v
 rtl/ojv_xlat_pcache.v
 rtl/ojv_xlat_miss.v

@@ -1,0 +1,269 @@
+// Bound checker of ojv_agu
+
+`include "ojv_defs.vh"
+module ojv_agu_chk #(
+    parameter VLEN    = 512,
+    parameter NUM_OPS = 8
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire                       nxt_valid,
+    input wire                       nxt_take,
+    input wire [$clog2(NUM_OPS)-1:0] nxt_ent,
+    input wire [                1:0] nxt_pass,
+    input wire [      `OJV_OP_W-1:0] nxt_rec,
+    input wire                       pass_done_valid,
+    input wire [$clog2(NUM_OPS)-1:0] pass_done_ent,
+
+    input wire                     kill_valid,
+    input wire [      NUM_OPS-1:0] kill_ent,
+    input wire [`OJV_NUM_TAGS-1:0] kill_mask,
+    input wire                     abort_valid,
+    input wire [   `OJV_TAG_W-1:0] abort_tag,
+
+    input wire                   m_vrfa_valid,
+    input wire [`OJV_PREG_W-1:0] m_vrfa_reg,
+    input wire                   pa_st_req_valid,
+    input wire                   pa_st_req_ready,
+    input wire [`OJV_PREG_W-1:0] pa_st_req_reg,
+    input wire                   pa_st_rsp_valid,
+
+    input wire                       img_rd_valid,
+    input wire [$clog2(NUM_OPS)-1:0] img_rd_ent,
+
+    input wire                       lq_valid,
+    input wire                       lq_ready,
+    input wire [                1:0] lq_kind,
+    input wire                       lq_last,
+    input wire [$clog2(NUM_OPS)-1:0] lq_ent,
+    input wire [     `OJV_TAG_W-1:0] lq_tag,
+    input wire                       lq_fof,
+    input wire [      `OJV_VA_W-1:0] lq_va,
+    input wire                       lq_pre,
+    input wire [     `OJV_PPN_W-1:0] lq_ppn,
+    input wire [         VLEN/8-1:0] lq_bmask,
+    input wire [    `OJV_ELEM_W-1:0] lq_elem,
+    input wire [    `OJV_PREG_W-1:0] lq_reg,
+    input wire [                3:0] lq_rel,
+    input wire [ $clog2(VLEN/8)-1:0] lq_rot,
+
+    input wire                   fl_valid,
+    input wire                   fl_ready,
+    input wire [ `OJV_TAG_W-1:0] fl_tag,
+    input wire [`OJV_PREG_W-1:0] fl_reg,
+    input wire [     VLEN/8-1:0] fl_bmask,
+
+    // Internal
+    input wire       porta_contend,
+    input wire [2:0] setup_count,
+    input wire       setup_overrun,
+    input wire       walk_busy
+);
+
+  localparam ENT_W = $clog2(NUM_OPS);
+
+  wire lq_store = (lq_kind == `OJV_ITEM_STORE) || (lq_kind == `OJV_ITEM_STORE_END);
+  wire lq_line = (lq_kind == `OJV_ITEM_LOAD) || (lq_kind == `OJV_ITEM_STORE);
+  wire lq_killed = kill_valid && (lq_store ? kill_ent[lq_ent] : kill_mask[lq_tag]);
+  wire lq_fire = lq_valid && lq_ready;
+  wire fl_killed = kill_valid && kill_mask[fl_tag];
+  wire nxt_store = nxt_rec[`OJV_OP_STORE];
+
+  // Line stream handshake
+  a_lq_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lq_valid && !lq_ready && !lq_killed |=> lq_valid &&
+      $stable(
+      {lq_kind, lq_last, lq_ent, lq_tag, lq_fof, lq_va, lq_pre, lq_ppn, lq_bmask,
+               lq_elem, lq_reg, lq_rel, lq_rot}
+  ));
+
+  // Fill handshake
+  a_fl_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fl_valid && !fl_ready && !fl_killed |=> fl_valid && $stable(
+      {fl_tag, fl_reg, fl_bmask}
+  ));
+
+  a_fl_nonzero :
+  assert property (@(posedge clk) disable iff (!rst_n) fl_valid |-> fl_bmask != '0);
+
+  // Item shape
+  a_line_bmask :
+  assert property (@(posedge clk) disable iff (!rst_n) lq_valid && lq_line |-> lq_bmask != '0);
+
+  a_end_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lq_valid && !lq_line |-> lq_last && lq_bmask == '0);
+
+  a_pre_store :
+  assert property (@(posedge clk) disable iff (!rst_n) lq_valid |-> lq_pre == lq_store);
+
+  a_fof_load :
+  assert property (@(posedge clk) disable iff (!rst_n) lq_valid && lq_store |-> !lq_fof);
+
+  a_va_line :
+  assert property (@(posedge clk) disable iff (!rst_n) lq_valid |-> lq_va[$clog2(
+      VLEN/8
+  )-1:0] == '0);
+
+  // Pass end
+  a_done_at_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass_done_valid |-> lq_fire && lq_last && !lq_killed && pass_done_ent == lq_ent);
+
+  a_last_gives_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lq_fire && lq_last && !lq_killed |-> pass_done_valid);
+
+  a_fills_before_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lq_fire && lq_last && !lq_store && fl_valid |-> fl_tag != lq_tag);
+
+  // Take and mask reads
+  a_take_named :
+  assert property (@(posedge clk) disable iff (!rst_n) nxt_take |-> nxt_valid);
+
+  a_take_not_check :
+  assert property (@(posedge clk) disable iff (!rst_n) nxt_take |-> nxt_pass != `OJV_PASS_CHECK);
+
+  a_take_not_killed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      nxt_take |-> !(kill_valid && (nxt_store ? kill_ent[nxt_ent] : kill_mask[nxt_rec[`OJV_OP_TAG]])));
+
+  a_img_at_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      img_rd_valid |-> nxt_take && img_rd_ent == nxt_ent && nxt_store && !nxt_rec[`OJV_OP_VM]);
+
+  // Setup slots: the mask landing stage is never blocked when an op reaches it
+  a_setup_slots :
+  assert property (@(posedge clk) disable iff (!rst_n) setup_count <= 3'd4);
+
+  a_setup_no_overrun :
+  assert property (@(posedge clk) disable iff (!rst_n) !setup_overrun);
+
+  // Port A: one owner per read, st data exactly two cycles after its grant
+  a_st_grant_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pa_st_req_valid && pa_st_req_ready |-> m_vrfa_valid && m_vrfa_reg == pa_st_req_reg);
+
+  a_st_rsp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pa_st_req_valid && pa_st_req_ready |-> ##2 pa_st_rsp_valid);
+
+  a_st_rsp_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) pa_st_rsp_valid |-> $past(
+      pa_st_req_valid && pa_st_req_ready, 2
+  ));
+
+  a_agu_read_at_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_vrfa_valid && !(pa_st_req_valid && pa_st_req_ready) |->
+      nxt_take && !nxt_store && !nxt_rec[`OJV_OP_VM] && m_vrfa_reg == nxt_rec[`OJV_OP_VMASK]);
+
+  a_contend_one_wins :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      porta_contend |-> (pa_st_req_ready != nxt_take));
+
+  // Items of one pass are consecutive and in element order
+  reg open_reg;
+  reg [ENT_W-1:0] open_ent_reg;
+  reg [5:0] open_tag_reg;
+  reg open_store_reg;
+  reg [9:0] open_elem_reg;
+  wire open_killed = kill_valid && (open_store_reg ? kill_ent[open_ent_reg] : kill_mask[open_tag_reg]);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      open_reg <= 1'b0;
+    end else if (lq_fire && !lq_killed) begin
+      open_reg       <= !lq_last;
+      open_ent_reg   <= lq_ent;
+      open_tag_reg   <= lq_tag;
+      open_store_reg <= lq_store;
+      open_elem_reg  <= lq_elem;
+    end else if (open_reg && open_killed) begin
+      open_reg <= 1'b0;
+    end
+  end
+
+  a_pass_consecutive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lq_fire && !lq_killed && open_reg && !open_killed |->
+      lq_ent == open_ent_reg && lq_tag == open_tag_reg);
+
+  a_elem_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lq_fire && lq_line && !lq_killed && open_reg && !open_killed |-> lq_elem >= open_elem_reg);
+
+  // Coverage
+  c_contend :
+  cover property (@(posedge clk) disable iff (!rst_n) porta_contend);
+
+  c_abort :
+  cover property (@(posedge clk) disable iff (!rst_n) abort_valid && walk_busy);
+
+  c_kill_item :
+  cover property (@(posedge clk) disable iff (!rst_n) lq_valid && lq_killed);
+
+  c_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      lq_fire && lq_last && lq_line ##1 lq_fire && lq_line);
+
+  c_fill_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) fl_valid && !fl_ready && walk_busy);
+
+endmodule
+
+bind ojv_agu ojv_agu_chk #(
+    .VLEN   (VLEN),
+    .NUM_OPS(NUM_OPS)
+) u_agu_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .nxt_valid      (nxt_valid),
+    .nxt_take       (nxt_take),
+    .nxt_ent        (nxt_ent),
+    .nxt_pass       (nxt_pass),
+    .nxt_rec        (nxt_rec),
+    .pass_done_valid(pass_done_valid),
+    .pass_done_ent  (pass_done_ent),
+    .kill_valid     (kill_valid),
+    .kill_ent       (kill_ent),
+    .kill_mask      (kill_mask),
+    .abort_valid    (abort_valid),
+    .abort_tag      (abort_tag),
+    .m_vrfa_valid   (m_vrfa_valid),
+    .m_vrfa_reg     (m_vrfa_reg),
+    .pa_st_req_valid(pa_st_req_valid),
+    .pa_st_req_ready(pa_st_req_ready),
+    .pa_st_req_reg  (pa_st_req_reg),
+    .pa_st_rsp_valid(pa_st_rsp_valid),
+    .img_rd_valid   (img_rd_valid),
+    .img_rd_ent     (img_rd_ent),
+    .lq_valid       (lq_valid),
+    .lq_ready       (lq_ready),
+    .lq_kind        (lq_kind),
+    .lq_last        (lq_last),
+    .lq_ent         (lq_ent),
+    .lq_tag         (lq_tag),
+    .lq_fof         (lq_fof),
+    .lq_va          (lq_va),
+    .lq_pre         (lq_pre),
+    .lq_ppn         (lq_ppn),
+    .lq_bmask       (lq_bmask),
+    .lq_elem        (lq_elem),
+    .lq_reg         (lq_reg),
+    .lq_rel         (lq_rel),
+    .lq_rot         (lq_rot),
+    .fl_valid       (fl_valid),
+    .fl_ready       (fl_ready),
+    .fl_tag         (fl_tag),
+    .fl_reg         (fl_reg),
+    .fl_bmask       (fl_bmask),
+    .porta_contend  (porta_contend),
+    .setup_count    (setup_count),
+    .setup_overrun  (setup_overrun),
+    .walk_busy      (walk_busy)
+);
