@@ -23,7 +23,7 @@ Op record
    * - Field
      - Meaning
    * - ``TAG``, ``SEQ``
-     - op tag, dispatch sequence number (7 bits, wrapping; ops in flight span fewer than 64 numbers)
+     - op tag, dispatch sequence number (7 bits, wrapping). Held tags carry consecutive numbers because ``disp`` rewinds its counter to the killed tag's number on a kill. A committed store still in ``ord`` may carry a number that a newer op reuses, so ``ord`` orders its entries with an age matrix written at allocation and never compares ``SEQ``.
    * - ``STORE``, ``MOP``, ``UMOP``
      - direction, addressing mode, unit-stride flavour (normal, whole, mask, fault-only-first)
    * - ``NF``
@@ -57,7 +57,7 @@ ord and the AGU
 
 ``ord`` names the next pass with ``nxt_valid``, ``nxt_ent``, ``nxt_pass`` (load, check, perform), ``nxt_rec``, ``nxt_ppn0``/``nxt_ppn1`` (physical pages 0 and 1 of a contiguous store's range, from its check) and ``nxt_limit`` (elements at or above it are not performed: the trap element of a store, else ``EVL``). The choice is the oldest committed store that still has to perform, otherwise the oldest op that needs a pass and is not held. The named pass stays stable until ``nxt_take``, except that it is withdrawn when its entry is killed. The AGU raises ``nxt_take`` for one cycle when it starts the pass; ``ord`` may name the following pass from the next cycle on. ``pass_done_valid``/``pass_done_ent`` report the end of a pass, in the cycle the AGU emits the pass's last item. A load's entry is freed at ``pass_done``.
 
-A killed entry's pass stops at once and emits nothing more; the AGU does not report ``pass_done`` for it.
+A killed entry's pass stops at once and emits nothing more; the AGU does not report ``pass_done`` for it. The AGU never takes a pass whose entry or tag is killed in that cycle.
 
 Page checks (ord to xlat)
 -------------------------
@@ -99,6 +99,8 @@ One item per cycle at most, ``lq_valid``/``lq_ready``. Items of one pass are con
 
 For a contiguous op, line j of the walk has virtual address ``(start & ~63) + 64j``; the byte at line offset k is op byte ``d = line_address + k - BASE`` and belongs to element ``d >> EEW``, register ``VD + (d >> 6)``, register byte ``d mod 64``. ``lq_reg = VD + ((line_address - (BASE & ~63)) >> 6)``.
 
+Fields that an item's kind does not use are don't-care: ``lq_ppn`` and ``lq_rel`` on load items, ``lq_reg`` on store items, and everything but ``lq_kind``, ``lq_last``, ``lq_ent``, ``lq_tag`` and ``lq_fof`` on end items.
+
 Every pass ends with exactly one item that has ``lq_last`` set; it is a line item, or an end item when the last line had no active byte or the pass was cut short. A load pass that gets ``abort_valid`` with its tag from ``xlat`` stops generating and emits its end item unless it already has. ``abort_*`` applies only to load and check passes.
 
 Fills (agu to wb)
@@ -121,11 +123,11 @@ rtrk and wb
 st
 --
 
-``st_alloc_*`` reserves ``NREGS`` data slots and ``NIMG`` images for entry ``st_alloc_ent`` in the cycle ``ord`` accepts the store. ``st`` then captures the data group through port B, and the index and mask registers through port A (``pa_st_req_*``, data on ``s_vrfa_data`` in the cycle ``pa_st_rsp_valid`` is high). The mask image is image 0 of the store when it is masked; index registers follow. ``cap_done_valid``/``cap_done_ent`` report that capture has ended, with ``cap_lo`` (first active element at or above ``VSTART``) and ``cap_hi`` (first active element at or above ``st_alloc_split``), each with a valid bit cleared when there is none below ``EVL``. For unmasked stores these fields are not used.
+``st_alloc_*`` reserves ``NREGS`` data slots and ``NIMG`` images for entry ``st_alloc_ent`` in the cycle ``ord`` accepts the store. ``st`` then captures the data group through port B, and the index and mask registers through port A (``pa_st_req_*``, data on ``s_vrfa_data`` in the cycle ``pa_st_rsp_valid`` is high). The mask image is image 0 of the store when it is masked; the index registers ``VS2``, ``VS2 + 1`` and so on follow in order, so an unmasked indexed store starts with ``VS2`` at image 0. ``cap_done_valid``/``cap_done_ent`` report that capture has ended, with ``cap_lo`` (first active element at or above ``VSTART``) and ``cap_hi`` (first active element at or above ``st_alloc_split``), each with a valid bit cleared when there is none below ``EVL``. For unmasked stores these fields are not used.
 
 ``img_rd_valid``/``img_rd_ent``/``img_rd_idx`` read an image of a store for the AGU; ``img_rd_data`` follows exactly two cycles later, like a VRF port.
 
-Store lines from ``xlat`` are assembled from the slots (``sl_rel`` and ``sl_rot`` give the source registers, as for loads) and sent with AW and W. The write tracker holds each write from AW until B and holds back a line that shares a strobed byte with a tracked write to the same physical line. ``st_done_valid``/``st_done_ent`` report that a store's perform pass has ended (its end item was assembled) and it has no write in flight; its slots and images are free then at the latest, and ``ord`` frees the entry. A killed (uncommitted) store frees its slots and images in the kill cycle.
+Store lines from ``xlat`` are assembled from the slots (``sl_rel`` and ``sl_rot`` give the source registers, as for loads) and sent with AW and W. The write tracker holds each write from AW until B and holds back a line that shares a strobed byte with a tracked write to the same physical line. ``st_done_valid``/``st_done_ent`` report that a store's perform pass has ended (its end item was assembled) and it has no write in flight; its slots and images are free then at the latest, and ``ord`` frees the entry. A killed (uncommitted) store frees its slots and images in the kill cycle. The registered ``st_free_slots`` and ``st_free_imgs`` show an allocation or a release one cycle later, which errs on the safe side.
 
 Completion arbiter
 ------------------
