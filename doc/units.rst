@@ -62,7 +62,7 @@ A killed entry's pass stops at once and emits nothing more; the AGU does not rep
 Page checks (ord to xlat)
 -------------------------
 
-``chk_req_*`` carries one page check: entry, page number (0 or 1), virtual page and whether it is a store check. ``chk_rsp_*`` answers in request order with the status (``OJV_TLB_OK``, page fault or access fault; miss-retry is resolved inside ``xlat``) and the physical page. Checks of a killed entry are answered not at all. Inside ``xlat`` a miss waits on an outstanding TLB request only when the page and the permission are the same, because a store reply says nothing about a load's fault and the other way round. The TLB request is combinational on ``s_tlb_valid`` so that a credit is reused in the cycle its reply arrives; this is the one input-to-output path of the block. ``ord`` uses checks for contiguous stores (store permission) and for the range pre-check of contiguous loads that meet an older store (load permission).
+``chk_req_*`` carries one page check: entry, page number (0 or 1), virtual page and whether it is a store check. ``chk_rsp_*`` answers in request order with the status (``OJV_TLB_OK``, page fault or access fault; miss-retry is resolved inside ``xlat``) and the physical page. Checks of a killed entry are answered not at all. Inside ``xlat`` a miss waits on an outstanding TLB request only when the page and the permission are the same, because a store reply says nothing about a load's fault and the other way round. The TLB request is combinational on ``s_tlb_valid`` so that a credit is reused in the cycle its reply arrives; it is one of the two input-to-output paths of the block, the other being the kill filter on ``m_cpl_valid``. ``ord`` uses checks for contiguous stores (store permission) and for the range pre-check of contiguous loads that meet an older store (load permission).
 
 For a contiguous store, the trap element is the lowest of: ``cap_lo`` when page 0 faults and ``cap_lo`` lies on page 0 (below ``split``, or equal to it when the element at ``split`` straddles both pages), and ``cap_hi`` when page 1 faults. A page with no active element never traps. ``ord`` computes ``cap_lo``/``cap_hi`` itself for unmasked stores: the first element at or above ``VSTART``, and the first at or above ``split``, both below ``EVL``.
 
