@@ -118,7 +118,7 @@ rtrk and wb
 
 ``rtrk`` allocates a read ID per load line, writes the descriptor (tag, bmask, elem, reg, rot) and sends AR. ``rid_discard`` is set for every allocated ID whose tag is killed, including one whose AR still waits for ARREADY. Each R beat is written to the reassembly buffer slot of its ID and the ID is queued on ``rb_valid``/``rb_id``/``rb_resp``. ``wb`` pops an ID, reads the slot and descriptor with ``rb_rd_en``/``rb_rd_id`` (data on ``rb_rd_*`` one cycle later), and returns the ID with ``rid_free_valid``/``rid_free_id`` once it no longer needs the slot. An ID is never reissued before it is returned.
 
-``wb`` keeps per-tag state: lines expected (``wbe_issue`` and accepted fills add one, consumed lines and written fills subtract one), pass ended, lowest error element and cause. A consumed line whose ID is discarded changes nothing. A load completes when its pass has ended, its count is zero and none of its data waits in the carry register. A fault-only-first load with an error at e > 0 completes as done with ``vl`` = e. Killed tags lose their state in the kill cycle.
+``wb`` keeps per-tag state: lines expected (``wbe_issue`` and accepted fills add one, consumed lines and written fills subtract one), pass ended, lowest error element and cause. A consumed line whose ID is discarded changes nothing. A load completes when its pass has ended, its count is zero and none of its data waits in the carry register. A fault-only-first load with an error at e > 0 completes as done with ``vl`` = e. Killed tags lose their state in the kill cycle. When a translation fault and a read error bind to the same element (an element split across two lines), the translation fault's cause is kept, so the result does not depend on when the beat returns. An R beat whose ID is not allocated is dropped.
 
 st
 --

@@ -1,0 +1,242 @@
+// Bound checker for ojv_rtrk
+`include "ojv_defs.vh"
+
+module ojv_rtrk_chk #(
+    parameter VLEN     = 512,
+    parameter NUM_RIDS = 64,
+    parameter PA_W     = 48,
+    parameter AXI_ID_W = 6
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire                     kill_valid,
+    input wire [`OJV_NUM_TAGS-1:0] kill_mask,
+
+    input wire                           ld_valid,
+    input wire                           ld_ready,
+    input wire [         `OJV_TAG_W-1:0] ld_tag,
+    input wire [PA_W-$clog2(VLEN/8)-1:0] ld_line,
+    input wire [             VLEN/8-1:0] ld_bmask,
+    input wire [        `OJV_ELEM_W-1:0] ld_elem,
+    input wire [        `OJV_PREG_W-1:0] ld_reg,
+    input wire [     $clog2(VLEN/8)-1:0] ld_rot,
+
+    input wire                m_axi_arvalid,
+    input wire                m_axi_arready,
+    input wire [AXI_ID_W-1:0] m_axi_arid,
+    input wire [    PA_W-1:0] m_axi_araddr,
+    input wire [         7:0] m_axi_arlen,
+    input wire [         2:0] m_axi_arsize,
+    input wire [         1:0] m_axi_arburst,
+    input wire                m_axi_rvalid,
+    input wire                m_axi_rready,
+    input wire [AXI_ID_W-1:0] m_axi_rid,
+    input wire                m_axi_rlast,
+
+    input wire                        rb_valid,
+    input wire                        rb_ready,
+    input wire [$clog2(NUM_RIDS)-1:0] rb_id,
+    input wire [                 1:0] rb_resp,
+
+    input wire [        NUM_RIDS-1:0] rid_discard,
+    input wire                        rid_free_valid,
+    input wire [$clog2(NUM_RIDS)-1:0] rid_free_id,
+    input wire                        idle,
+
+    // Internal
+    input wire                        alloc_go,
+    input wire [$clog2(NUM_RIDS)-1:0] alloc_id,
+    input wire [      `OJV_TAG_W-1:0] in0_tag,
+    input wire [        NUM_RIDS-1:0] alloc_reg,
+    input wire [  $clog2(NUM_RIDS):0] fresh_reg,
+    input wire [  $clog2(NUM_RIDS):0] free_count,
+    input wire [  $clog2(NUM_RIDS):0] rbq_count,
+    input wire                        beat_ok,
+    input wire                        free_pop
+);
+
+  localparam RID_W = $clog2(NUM_RIDS);
+  localparam OFF_W = $clog2(VLEN / 8);
+  localparam TAG_W = `OJV_TAG_W;
+
+  // Shadow state: tag per ID, AR sent and beat not back, beat back and ID
+  // not yet freed
+  logic [   TAG_W-1:0] shadow_tag                               [NUM_RIDS];
+  logic [NUM_RIDS-1:0] out_bits;
+  logic [NUM_RIDS-1:0] got_bits;
+
+  wire                 ar_fire = m_axi_arvalid && m_axi_arready;
+  wire                 beat = m_axi_rvalid && m_axi_rready;
+  wire  [   RID_W-1:0] ar_idx = m_axi_arid[RID_W-1:0];
+  wire  [   RID_W-1:0] r_idx = m_axi_rid[RID_W-1:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_bits <= '0;
+      got_bits <= '0;
+    end else begin
+      if (alloc_go) shadow_tag[alloc_id] <= in0_tag;
+      if (ar_fire) out_bits[ar_idx] <= 1'b1;
+      if (beat && out_bits[r_idx]) begin
+        out_bits[r_idx] <= 1'b0;
+        got_bits[r_idx] <= 1'b1;
+      end
+      if (rid_free_valid) got_bits[rid_free_id] <= 1'b0;
+    end
+  end
+
+  // Handshakes
+  a_ld_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ld_valid && !ld_ready && !(kill_valid && kill_mask[ld_tag]) |=>
+      (kill_valid && kill_mask[$past(
+      ld_tag
+  )]) || (ld_valid && $stable(
+      {ld_tag, ld_line, ld_bmask, ld_elem, ld_reg, ld_rot}
+  )));
+
+  a_ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid && !m_axi_arready |=>
+      m_axi_arvalid && $stable(
+      {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst}
+  ));
+
+  a_rb_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rb_valid && !rb_ready |=> rb_valid && $stable(
+      {rb_id, rb_resp}
+  ));
+
+  // AR format
+  a_ar_format :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid |-> m_axi_arlen == 8'd0 && m_axi_arsize == OFF_W[2:0] &&
+      m_axi_arburst == 2'b01 && m_axi_araddr[OFF_W-1:0] == '0 &&
+      int'(m_axi_arid) < NUM_RIDS);
+
+  // Reset behaviour
+  a_rready_reset :
+  assert property (@(posedge clk) m_axi_rready == rst_n);
+
+  a_ready_reset :
+  assert property (@(posedge clk) !rst_n |-> !ld_ready);
+
+  // Valid outputs are low from the second reset edge on
+  logic reset_seen = 1'b0;
+  always @(posedge clk) reset_seen <= reset_seen || !rst_n;
+
+  a_valid_reset :
+  assert property (@(posedge clk) !rst_n && reset_seen |-> !m_axi_arvalid && !rb_valid);
+
+  // AXI read protocol: one beat per AR, single beat, known ID
+  a_ar_id_free :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_fire |-> !out_bits[ar_idx] &&
+                   !got_bits[ar_idx]);
+
+  a_beat_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat |-> int'(m_axi_rid) < NUM_RIDS && out_bits[r_idx] && m_axi_rlast);
+
+  // ID lifecycle
+  a_alloc_free_id :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_go |-> !alloc_reg[alloc_id]);
+
+  a_alloc_not_killed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_go |-> !(kill_valid && kill_mask[in0_tag]));
+
+  a_free_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rid_free_valid |-> alloc_reg[rid_free_id] && got_bits[rid_free_id]);
+
+  a_discard_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n) (rid_discard & ~alloc_reg) == '0);
+
+  a_ids_conserved :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      alloc_reg
+  ) + free_count + (NUM_RIDS - fresh_reg) == NUM_RIDS);
+
+  a_beat_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) beat && out_bits[r_idx] |-> beat_ok);
+
+  // FIFOs
+  a_rbq_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_ok |-> rbq_count < NUM_RIDS);
+
+  a_free_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) free_pop |-> free_count != 0);
+
+  a_free_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) rid_free_valid |-> free_count < NUM_RIDS);
+
+  // Kill marks every read of a killed tag until the ID is freed
+  genvar g;
+  generate
+    for (g = 0; g < NUM_RIDS; g = g + 1) begin : g_id
+      a_kill_marks :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          alloc_reg[g] && kill_valid && kill_mask[shadow_tag[g]] &&
+          !(rid_free_valid && rid_free_id == g) |=> rid_discard[g]);
+
+      a_discard_holds :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rid_discard[g] && !(rid_free_valid && rid_free_id == g) |=> rid_discard[g]);
+    end
+  endgenerate
+
+  a_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      idle |-> alloc_reg == '0 && !m_axi_arvalid && !rb_valid);
+
+endmodule
+
+bind ojv_rtrk ojv_rtrk_chk #(
+    .VLEN    (VLEN),
+    .NUM_RIDS(NUM_RIDS),
+    .PA_W    (PA_W),
+    .AXI_ID_W(AXI_ID_W)
+) u_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .kill_valid    (kill_valid),
+    .kill_mask     (kill_mask),
+    .ld_valid      (ld_valid),
+    .ld_ready      (ld_ready),
+    .ld_tag        (ld_tag),
+    .ld_line       (ld_line),
+    .ld_bmask      (ld_bmask),
+    .ld_elem       (ld_elem),
+    .ld_reg        (ld_reg),
+    .ld_rot        (ld_rot),
+    .m_axi_arvalid (m_axi_arvalid),
+    .m_axi_arready (m_axi_arready),
+    .m_axi_arid    (m_axi_arid),
+    .m_axi_araddr  (m_axi_araddr),
+    .m_axi_arlen   (m_axi_arlen),
+    .m_axi_arsize  (m_axi_arsize),
+    .m_axi_arburst (m_axi_arburst),
+    .m_axi_rvalid  (m_axi_rvalid),
+    .m_axi_rready  (m_axi_rready),
+    .m_axi_rid     (m_axi_rid),
+    .m_axi_rlast   (m_axi_rlast),
+    .rb_valid      (rb_valid),
+    .rb_ready      (rb_ready),
+    .rb_id         (rb_id),
+    .rb_resp       (rb_resp),
+    .rid_discard   (rid_discard),
+    .rid_free_valid(rid_free_valid),
+    .rid_free_id   (rid_free_id),
+    .idle          (idle),
+    .alloc_go      (alloc_go),
+    .alloc_id      (alloc_id),
+    .in0_tag       (in0_tag),
+    .alloc_reg     (alloc_reg),
+    .fresh_reg     (fresh_reg),
+    .free_count    (free_count),
+    .rbq_count     (rbq_count),
+    .beat_ok       (beat_ok),
+    .free_pop      (free_pop)
+);

@@ -1,0 +1,375 @@
+// Read tracker: read IDs, AXI read issue and reassembly buffer
+//
+// We hand out one AXI read ID per load line, store the line's descriptor at
+// that ID and send a single-beat AR from a holding register. Each R beat is
+// written into the reassembly slot of its ID and the ID is queued for wb in
+// arrival order; the ID returns to the free list only when wb gives it back.
+// Per-ID tag and discard flops let one kill cycle mark every read of the
+// killed tags, including an AR that still waits for ARREADY.
+`include "ojv_defs.vh"
+
+module ojv_rtrk #(
+    parameter VLEN     = 512,
+    parameter NUM_RIDS = 64,
+    parameter PA_W     = 48,
+    parameter AXI_ID_W = 6
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire                     kill_valid,
+    input wire [`OJV_NUM_TAGS-1:0] kill_mask,
+
+    input  wire                           ld_valid,
+    output wire                           ld_ready,
+    input  wire [         `OJV_TAG_W-1:0] ld_tag,
+    input  wire [PA_W-$clog2(VLEN/8)-1:0] ld_line,
+    input  wire [             VLEN/8-1:0] ld_bmask,
+    input  wire [        `OJV_ELEM_W-1:0] ld_elem,
+    input  wire [        `OJV_PREG_W-1:0] ld_reg,
+    input  wire [     $clog2(VLEN/8)-1:0] ld_rot,
+
+    output wire                m_axi_arvalid,
+    input  wire                m_axi_arready,
+    output wire [AXI_ID_W-1:0] m_axi_arid,
+    output wire [    PA_W-1:0] m_axi_araddr,
+    output wire [         7:0] m_axi_arlen,
+    output wire [         2:0] m_axi_arsize,
+    output wire [         1:0] m_axi_arburst,
+    input  wire                m_axi_rvalid,
+    output wire                m_axi_rready,
+    input  wire [AXI_ID_W-1:0] m_axi_rid,
+    input  wire [    VLEN-1:0] m_axi_rdata,
+    input  wire [         1:0] m_axi_rresp,
+    input  wire                m_axi_rlast,
+
+    output wire                        rb_valid,
+    input  wire                        rb_ready,
+    output wire [$clog2(NUM_RIDS)-1:0] rb_id,
+    output wire [                 1:0] rb_resp,
+
+    input  wire                        rb_rd_en,
+    input  wire [$clog2(NUM_RIDS)-1:0] rb_rd_id,
+    output wire [            VLEN-1:0] rb_rd_data,
+    output wire [      `OJV_TAG_W-1:0] rb_rd_tag,
+    output wire [          VLEN/8-1:0] rb_rd_bmask,
+    output wire [     `OJV_ELEM_W-1:0] rb_rd_elem,
+    output wire [     `OJV_PREG_W-1:0] rb_rd_reg,
+    output wire [  $clog2(VLEN/8)-1:0] rb_rd_rot,
+
+    output wire [        NUM_RIDS-1:0] rid_discard,
+    input  wire                        rid_free_valid,
+    input  wire [$clog2(NUM_RIDS)-1:0] rid_free_id,
+
+    // Unused until the read watchdog is built
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [15:0] rd_wdog_limit,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output wire idle
+);
+
+  localparam VLENB = VLEN / 8;
+  localparam OFF_W = $clog2(VLENB);
+  localparam LINE_W = PA_W - OFF_W;
+  localparam RID_W = $clog2(NUM_RIDS);
+  localparam FRESH_W = RID_W + 1;
+  localparam TAG_W = `OJV_TAG_W;
+  localparam ELEM_W = `OJV_ELEM_W;
+  localparam PREG_W = `OJV_PREG_W;
+  localparam DESC_W = VLENB + ELEM_W + PREG_W + OFF_W;
+  localparam IN_W = TAG_W + LINE_W + DESC_W;
+  localparam RBQ_W = RID_W + 2;
+  localparam [FRESH_W-1:0] FRESH_END = NUM_RIDS[FRESH_W-1:0];
+  localparam [1:0] BURST_INCR = 2'b01;
+  localparam [2:0] BEAT_SIZE = OFF_W[2:0];
+  localparam [AXI_ID_W:0] RID_END = NUM_RIDS[AXI_ID_W:0];
+
+  // Input buffer, two entries, slot 0 is the head
+  reg     [         1:0] in_valid_reg;
+  reg     [         1:0] in_valid_next;
+  reg     [         1:0] in_drop_reg;
+  reg     [         1:0] in_drop_next;
+  reg     [    IN_W-1:0] in0_reg;
+  reg     [    IN_W-1:0] in0_next;
+  reg     [    IN_W-1:0] in1_reg;
+  reg     [    IN_W-1:0] in1_next;
+
+  // Read IDs never handed out since reset, then the free list proper
+  reg     [ FRESH_W-1:0] fresh_reg;
+  reg     [ FRESH_W-1:0] fresh_next;
+
+  // Per-ID state
+  reg     [NUM_RIDS-1:0] alloc_reg;
+  reg     [NUM_RIDS-1:0] alloc_next;
+  reg     [NUM_RIDS-1:0] discard_reg;
+  reg     [NUM_RIDS-1:0] discard_next;
+  reg     [   TAG_W-1:0] tag_reg          [0:NUM_RIDS-1];
+  reg     [   TAG_W-1:0] tag_next         [0:NUM_RIDS-1];
+
+  // AR holding register
+  reg                    ar_valid_reg;
+  reg                    ar_valid_next;
+  reg     [AXI_ID_W-1:0] ar_id_reg;
+  reg     [AXI_ID_W-1:0] ar_id_next;
+  reg     [  LINE_W-1:0] ar_line_reg;
+  reg     [  LINE_W-1:0] ar_line_next;
+
+  // Tag of the slot being read by wb
+  reg     [   TAG_W-1:0] rd_tag_reg;
+  reg     [   TAG_W-1:0] rd_tag_next;
+
+  wire    [   TAG_W-1:0] in0_tag;
+  wire    [  LINE_W-1:0] in0_line;
+  wire    [  DESC_W-1:0] in0_desc;
+  wire    [   TAG_W-1:0] in1_tag;
+  wire                   in0_killed;
+  wire                   in0_dead;
+  wire                   arrive_killed;
+  wire                   ld_fire;
+  wire                   in_pop;
+
+  wire                   fresh_left;
+  wire                   free_valid;
+  wire    [   RID_W-1:0] free_id;
+  wire                   free_pop;
+  wire                   free_in_ready;
+  wire    [     RID_W:0] free_count;
+  wire                   id_avail;
+  wire    [   RID_W-1:0] alloc_id;
+  wire                   ar_open;
+  wire                   alloc_go;
+
+  wire                   beat;
+  wire    [   RID_W-1:0] beat_id;
+  wire                   beat_id_in_range;
+  wire                   beat_ok;
+  wire                   rbq_in_ready;
+  wire    [     RID_W:0] rbq_count;
+  wire    [   RBQ_W-1:0] rbq_out;
+  wire    [  DESC_W-1:0] desc_rd;
+
+  integer                i;
+
+  assign in0_tag = in0_reg[IN_W-1-:TAG_W];
+  assign in0_line = in0_reg[DESC_W+:LINE_W];
+  assign in0_desc = in0_reg[DESC_W-1:0];
+  assign in1_tag = in1_reg[IN_W-1-:TAG_W];
+
+  // Input buffer
+  assign ld_ready = rst_n && !in_valid_reg[1];
+  assign ld_fire = ld_valid && ld_ready;
+  assign arrive_killed = kill_valid && kill_mask[ld_tag];
+  assign in0_killed = kill_valid && kill_mask[in0_tag];
+  assign in0_dead = in_drop_reg[0] || in0_killed;
+  assign in_pop = in_valid_reg[0] && (in0_dead || alloc_go);
+
+  always @* begin
+    in_valid_next = in_valid_reg;
+    in_drop_next  = in_drop_reg;
+    in0_next      = in0_reg;
+    in1_next      = in1_reg;
+
+    // Mark held items of killed tags
+    if (kill_valid) begin
+      if (kill_mask[in0_tag]) in_drop_next[0] = 1'b1;
+      if (kill_mask[in1_tag]) in_drop_next[1] = 1'b1;
+    end
+
+    if (in_pop) begin
+      in_valid_next = {1'b0, in_valid_reg[1]};
+      in_drop_next  = {1'b0, in_drop_next[1]};
+      in0_next      = in1_reg;
+    end
+
+    // An item of a tag killed in its arrival cycle is taken and forgotten
+    if (ld_fire && !arrive_killed) begin
+      if (!in_valid_next[0]) begin
+        in_valid_next[0] = 1'b1;
+        in_drop_next[0]  = 1'b0;
+        in0_next         = {ld_tag, ld_line, ld_bmask, ld_elem, ld_reg, ld_rot};
+      end else begin
+        in_valid_next[1] = 1'b1;
+        in_drop_next[1]  = 1'b0;
+        in1_next         = {ld_tag, ld_line, ld_bmask, ld_elem, ld_reg, ld_rot};
+      end
+    end
+  end
+
+  // ID allocation
+  assign fresh_left = (fresh_reg != FRESH_END);
+  assign id_avail = fresh_left || free_valid;
+  assign alloc_id = fresh_left ? fresh_reg[RID_W-1:0] : free_id;
+  assign ar_open = !ar_valid_reg || m_axi_arready;
+  assign alloc_go = in_valid_reg[0] && !in0_dead && id_avail && ar_open;
+  assign free_pop = alloc_go && !fresh_left;
+
+  always @* begin
+    fresh_next = fresh_reg;
+    if (alloc_go && fresh_left) begin
+      fresh_next = fresh_reg + 1'b1;
+    end
+  end
+
+  ojv_fifo #(
+      .WIDTH(RID_W),
+      .DEPTH(NUM_RIDS)
+  ) u_free (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(rid_free_valid),
+      .s_ready(free_in_ready),
+      .s_data (rid_free_id),
+      .m_valid(free_valid),
+      .m_ready(free_pop),
+      .m_data (free_id),
+      .count  (free_count)
+  );
+
+  // AR holding register
+  always @* begin
+    ar_valid_next = ar_valid_reg && !m_axi_arready;
+    ar_id_next    = ar_id_reg;
+    ar_line_next  = ar_line_reg;
+    if (alloc_go) begin
+      ar_valid_next         = 1'b1;
+      ar_id_next            = {AXI_ID_W{1'b0}};
+      ar_id_next[RID_W-1:0] = alloc_id;
+      ar_line_next          = in0_line;
+    end
+  end
+
+  assign m_axi_arvalid = ar_valid_reg;
+  assign m_axi_arid = ar_id_reg;
+  assign m_axi_araddr = {ar_line_reg, {OFF_W{1'b0}}};
+  assign m_axi_arlen = 8'd0;
+  assign m_axi_arsize = BEAT_SIZE;
+  assign m_axi_arburst = BURST_INCR;
+
+  // Per-ID tag, allocated and discard bits
+  always @* begin
+    alloc_next   = alloc_reg;
+    discard_next = discard_reg;
+    for (i = 0; i < NUM_RIDS; i = i + 1) begin
+      tag_next[i] = tag_reg[i];
+      if (alloc_reg[i] && kill_valid && kill_mask[tag_reg[i]]) begin
+        discard_next[i] = 1'b1;
+      end
+      if (alloc_go && (alloc_id == i[RID_W-1:0])) begin
+        alloc_next[i]   = 1'b1;
+        discard_next[i] = 1'b0;
+        tag_next[i]     = in0_tag;
+      end
+      if (rid_free_valid && (rid_free_id == i[RID_W-1:0])) begin
+        alloc_next[i]   = 1'b0;
+        discard_next[i] = 1'b0;
+      end
+    end
+  end
+
+  assign rid_discard = discard_reg;
+
+  // Descriptor RAM
+  ojv_ram_1r1w #(
+      .WIDTH(DESC_W),
+      .DEPTH(NUM_RIDS)
+  ) u_desc (
+      .clk    (clk),
+      .wr_en  (alloc_go),
+      .wr_addr(alloc_id),
+      .wr_data(in0_desc),
+      .rd_en  (rb_rd_en),
+      .rd_addr(rb_rd_id),
+      .rd_data(desc_rd)
+  );
+
+  assign {rb_rd_bmask, rb_rd_elem, rb_rd_reg, rb_rd_rot} = desc_rd;
+
+  always @* begin
+    rd_tag_next = rd_tag_reg;
+    if (rb_rd_en) begin
+      rd_tag_next = tag_reg[rb_rd_id];
+    end
+  end
+
+  assign rb_rd_tag = rd_tag_reg;
+
+  // R acceptance
+  // A beat for an ID that is not out is a protocol error; we drop it so the
+  // free list cannot receive an ID twice, and the checker reports it.
+  assign m_axi_rready = rst_n;
+  assign beat = m_axi_rvalid && m_axi_rready;
+  assign beat_id = m_axi_rid[RID_W-1:0];
+  assign beat_id_in_range = ({1'b0, m_axi_rid} < RID_END);
+  assign beat_ok = beat && beat_id_in_range && alloc_reg[beat_id];
+
+  ojv_ram_1r1w #(
+      .WIDTH(VLEN),
+      .DEPTH(NUM_RIDS)
+  ) u_data (
+      .clk    (clk),
+      .wr_en  (beat_ok),
+      .wr_addr(beat_id),
+      .wr_data(m_axi_rdata),
+      .rd_en  (rb_rd_en),
+      .rd_addr(rb_rd_id),
+      .rd_data(rb_rd_data)
+  );
+
+  // Beat queue to wb, deep enough for every ID
+  ojv_fifo #(
+      .WIDTH(RBQ_W),
+      .DEPTH(NUM_RIDS)
+  ) u_rbq (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(beat_ok),
+      .s_ready(rbq_in_ready),
+      .s_data ({beat_id, m_axi_rresp}),
+      .m_valid(rb_valid),
+      .m_ready(rb_ready),
+      .m_data (rbq_out),
+      .count  (rbq_count)
+  );
+
+  assign {rb_id, rb_resp} = rbq_out;
+
+  assign idle = !(|alloc_reg) && !in_valid_reg[0] && !rb_valid && !ar_valid_reg;
+
+  // RLAST carries nothing on single-beat reads and the FIFO levels are not
+  // needed here; the bound checker covers all of them
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_ok;
+  assign unused_ok = m_axi_rlast ^ rbq_in_ready ^ free_in_ready ^ (|rbq_count) ^ (|free_count);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_valid_reg <= 2'b00;
+      in_drop_reg  <= 2'b00;
+      fresh_reg    <= {FRESH_W{1'b0}};
+      alloc_reg    <= {NUM_RIDS{1'b0}};
+      discard_reg  <= {NUM_RIDS{1'b0}};
+      ar_valid_reg <= 1'b0;
+      rd_tag_reg   <= {TAG_W{1'b0}};
+    end else begin
+      in_valid_reg <= in_valid_next;
+      in_drop_reg  <= in_drop_next;
+      fresh_reg    <= fresh_next;
+      alloc_reg    <= alloc_next;
+      discard_reg  <= discard_next;
+      ar_valid_reg <= ar_valid_next;
+      rd_tag_reg   <= rd_tag_next;
+    end
+
+    // Payload, qualified by the valid and allocated bits
+    in0_reg     <= in0_next;
+    in1_reg     <= in1_next;
+    ar_id_reg   <= ar_id_next;
+    ar_line_reg <= ar_line_next;
+    for (i = 0; i < NUM_RIDS; i = i + 1) begin
+      tag_reg[i] <= tag_next[i];
+    end
+  end
+
+endmodule
