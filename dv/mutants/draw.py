@@ -1,0 +1,91 @@
+#!/usr/bin/env python3
+"""Draw the mutant lines once with shuf and write table.tsv; --add N appends N more rows."""
+import re
+import subprocess
+import sys
+from pathlib import Path
+
+UNITS = ["disp", "ord", "agu", "xlat", "rtrk", "wb", "st", "regs"]
+TOTAL = 30
+TABLE = Path("dv/mutants/table.tsv")
+HEADER = "id\tunit\tfile\tline\tclass\told\tnew\ttest"
+
+# Fixed operator list; a drawn line takes the first one that applies
+OPERATORS = [
+    ("==", "!="),
+    ("!=", "=="),
+    ("&&", "||"),
+    ("||", "&&"),
+    (" & ", " | "),
+    (" | ", " & "),
+    (" + ", " - "),
+    (" - ", " + "),
+    (" < ", " >= "),
+    (" > ", " <= "),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+    ("~", ""),
+    ("!", ""),
+]
+
+CONTROL = re.compile(r"\b(if|case|else)\b|valid|ready|count|state|take|done|free|alloc|kill|commit|held|hold|grant|busy|pending|_ptr|head|tail")
+SKIP = re.compile(r"^\s*(//|`|module\b|endmodule|input\b|output\b|wire\b|reg\b|localparam\b|parameter\b|\.|\)|generate\b|endgenerate|genvar\b|integer\b|end\b|begin\b|default\b)")
+
+
+def unit_files(unit):
+    return [p for p in sorted(Path("rtl").glob("ojv_*.v")) if p.stem == f"ojv_{unit}" or p.stem.startswith(f"ojv_{unit}_")]
+
+
+def candidates(unit):
+    rows = []
+    for path in unit_files(unit):
+        for number, text in enumerate(path.read_text().splitlines(), 1):
+            code = text.split("//")[0].rstrip()
+            if not code.strip() or SKIP.match(code):
+                continue
+            for old, new in OPERATORS:
+                if old in code:
+                    kind = "control" if CONTROL.search(code) else "data"
+                    mutated = code.replace(old, new, 1)
+                    rows.append((unit, str(path), number, kind, code.strip(), mutated.strip()))
+                    break
+    return rows
+
+
+def shuf(items, seed):
+    Path("build").mkdir(exist_ok=True)
+    seed_file = Path("build/mutant_seed")
+    seed_file.write_bytes((seed + "\n").encode() * 4096)
+    text = "\n".join(str(i) for i in range(len(items))) + "\n"
+    out = subprocess.run(["shuf", f"--random-source={seed_file}"], input=text, capture_output=True, text=True, check=True).stdout
+    return [items[int(i)] for i in out.split()]
+
+
+def default_test(unit):
+    return f"unit:{unit}" if unit in ("agu", "rtrk", "st") else "top:random_mix 1"
+
+
+def main():
+    add = int(sys.argv[2]) if len(sys.argv) > 2 and sys.argv[1] == "--add" else 0
+    if TABLE.exists() and not add:
+        sys.exit("table.tsv exists; the lines are drawn once (use --add N for more rows)")
+    rows = TABLE.read_text().splitlines() if TABLE.exists() else [HEADER]
+    taken = {(r.split("\t")[2], r.split("\t")[3]) for r in rows[1:]}
+    pool = {u: [c for c in candidates(u) if (c[1], str(c[2])) not in taken] for u in UNITS}
+    if add:
+        picks = shuf([c for u in UNITS for c in pool[u]], f"oujda-vlsu-add-{len(rows)}")[:add]
+    else:
+        picks = []
+        for index, unit in enumerate(UNITS):
+            want = TOTAL // len(UNITS) + (1 if index < TOTAL % len(UNITS) else 0)
+            drawn = shuf(pool[unit], f"oujda-vlsu-{unit}")
+            control = [c for c in drawn if c[3] == "control"][: (want + 1) // 2 if index % 2 == 0 else want // 2]
+            data = [c for c in drawn if c[3] == "data"][: want - len(control)]
+            picks += control + data
+    for unit, path, number, kind, old, new in picks:
+        rows.append(f"M{len(rows):02d}\t{unit}\t{path}\t{number}\t{kind}\t{old}\t{new}\t{default_test(unit)}")
+    TABLE.write_text("\n".join(rows) + "\n")
+
+
+if __name__ == "__main__":
+    main()
