@@ -44,7 +44,7 @@ module ojv_agu_porta (
   assign st_grant        = pa_st_req_valid & pa_st_req_ready;
   assign agu_req_grant   = agu_req_valid & ~st_grant;
 
-  assign m_vrfa_valid    = st_grant | agu_req_grant;
+  assign m_vrfa_valid    = rst_n & (st_grant | agu_req_grant);
   assign m_vrfa_reg      = st_grant ? pa_st_req_reg : agu_req_reg;
 
   // Owner pipe

@@ -143,7 +143,7 @@ module ojv_cpl_arb (
   assign out_tag = out_rec_reg[REC_W-1-:`OJV_TAG_W];
   assign out_killed = kill_now_mask[out_tag] | (kill_valid & kill_mask[out_tag]);
 
-  assign m_cpl_valid = out_valid_reg & ~out_killed;
+  assign m_cpl_valid = rst_n & out_valid_reg & ~out_killed;
   assign {m_cpl_tag, m_cpl_trap, m_cpl_cause, m_cpl_vstart, m_cpl_vl_valid, m_cpl_vl} = out_rec_reg;
 
 endmodule

@@ -310,7 +310,7 @@ module ojv_lsu #(
   wire                         st_idle;
   wire                         fence_fire;
 
-  assign s_fence_ready = disp_idle & ord_idle & xlat_idle & rtrk_idle & wb_idle & st_idle;
+  assign s_fence_ready = rst_n & disp_idle & ord_idle & xlat_idle & rtrk_idle & wb_idle & st_idle;
   assign fence_fire    = s_fence_valid & s_fence_ready;
 
   ojv_disp #(

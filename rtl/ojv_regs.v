@@ -234,6 +234,6 @@ module ojv_regs #(
 
   assign rd_wdog_limit = rd_wdog_reg;
   assign wr_wdog_limit = wr_wdog_reg;
-  assign irq           = |(irq_status_reg & irq_enable_reg);
+  assign irq           = rst_n & (|(irq_status_reg & irq_enable_reg));
 
 endmodule

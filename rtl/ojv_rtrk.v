@@ -239,7 +239,7 @@ module ojv_rtrk #(
     end
   end
 
-  assign m_axi_arvalid = ar_valid_reg;
+  assign m_axi_arvalid = rst_n & ar_valid_reg;
   assign m_axi_arid = ar_id_reg;
   assign m_axi_araddr = {ar_line_reg, {OFF_W{1'b0}}};
   assign m_axi_arlen = 8'd0;

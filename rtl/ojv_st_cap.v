@@ -703,7 +703,7 @@ module ojv_st_cap #(
   assign cap_hi_valid = cd_hi_valid_reg;
   assign cap_hi = cd_hi_reg;
 
-  assign m_vrfb_valid = pb_valid_reg[0];
+  assign m_vrfb_valid = rst_n & pb_valid_reg[0];
   assign m_vrfb_reg = pb_vreg_reg;
   assign pa_st_req_valid = pa_valid_reg;
   assign pa_st_req_reg = pa_vreg_reg;

@@ -257,13 +257,13 @@ module ojv_st_wtrk #(
 
   assign q_ready       = pop;
 
-  assign m_axi_awvalid = out_valid_reg & aw_pend_reg;
+  assign m_axi_awvalid = rst_n & out_valid_reg & aw_pend_reg;
   assign m_axi_awid    = {{(AXI_ID_W - WID_W) {1'b0}}, out_id_reg};
   assign m_axi_awaddr  = {out_line_reg, {ROT_W{1'b0}}};
   assign m_axi_awlen   = 8'd0;
   assign m_axi_awsize  = ROT_W[2:0];
   assign m_axi_awburst = 2'b01;
-  assign m_axi_wvalid  = out_valid_reg & w_pend_reg;
+  assign m_axi_wvalid  = rst_n & out_valid_reg & w_pend_reg;
   assign m_axi_wdata   = out_data_reg;
   assign m_axi_wstrb   = out_strb_reg;
   assign m_axi_wlast   = 1'b1;

@@ -475,7 +475,7 @@ module ojv_wb #(
   end
 
   assign vrfw_killed = kill_valid && kill_mask[vrfw_tag_reg];
-  assign m_vrfw_valid = vrfw_valid_reg && !vrfw_killed;
+  assign m_vrfw_valid = rst_n && vrfw_valid_reg && !vrfw_killed;
   assign m_vrfw_reg = vrfw_reg_reg;
   assign m_vrfw_data = vrfw_data_reg;
   assign m_vrfw_be = vrfw_be_reg;

@@ -260,7 +260,7 @@ module ojv_xlat_miss #(
   end
 
   // Outputs
-  assign m_tlb_valid = tlb_fire;
+  assign m_tlb_valid = rst_n & tlb_fire;
   assign m_tlb_vpn   = treq_vpn_reg;
   assign m_tlb_store = treq_store_reg;
 
