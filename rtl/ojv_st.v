@@ -114,6 +114,8 @@ module ojv_st #(
   wire [SLOT_W-1:0] lk_slot_hi;
   wire              end_free_valid;
   wire [ ENT_W-1:0] end_free_ent;
+  wire              rd_free_valid;
+  wire [ ENT_W-1:0] rd_free_ent;
 
   wire              q_valid;
   wire              q_ready;
@@ -172,6 +174,9 @@ module ojv_st #(
       .lk_slot_hi     (lk_slot_hi),
       .end_free_valid (end_free_valid),
       .end_free_ent   (end_free_ent),
+      .rd_free_valid  (rd_free_valid),
+      .rd_free_ent    (rd_free_ent),
+      .rd_free_slot   (slot_rd_addr),
       .cap_idle       (cap_idle)
   );
 
@@ -228,6 +233,8 @@ module ojv_st #(
       .slot_rd_data  (slot_rd_data),
       .end_free_valid(end_free_valid),
       .end_free_ent  (end_free_ent),
+      .rd_free_valid (rd_free_valid),
+      .rd_free_ent   (rd_free_ent),
       .q_valid       (q_valid),
       .q_ready       (q_ready),
       .q_is_line     (q_is_line),

@@ -38,6 +38,8 @@ module ojv_st_asm #(
 
     output wire                       end_free_valid,
     output wire [$clog2(NUM_OPS)-1:0] end_free_ent,
+    output wire                       rd_free_valid,
+    output wire [$clog2(NUM_OPS)-1:0] rd_free_ent,
 
     output wire                           q_valid,
     input  wire                           q_ready,
@@ -342,6 +344,8 @@ module ojv_st_asm #(
   assign slot_rd_addr = issue_slot;
   assign end_free_valid = in_done & in_end_reg;
   assign end_free_ent = in_ent_reg;
+  assign rd_free_valid = issue;
+  assign rd_free_ent = in_ent_reg;
 
   assign idle = ~in_valid_reg & ~rd_valid_reg & ~sh_valid_reg & ~q_valid;
 

@@ -70,6 +70,9 @@ module ojv_st_cap #(
     output wire [$clog2(NUM_SLOTS)-1:0] lk_slot_hi,
     input  wire                         end_free_valid,
     input  wire [  $clog2(NUM_OPS)-1:0] end_free_ent,
+    input  wire                         rd_free_valid,
+    input  wire [  $clog2(NUM_OPS)-1:0] rd_free_ent,
+    input  wire [$clog2(NUM_SLOTS)-1:0] rd_free_slot,
 
     output wire cap_idle
 );
@@ -96,6 +99,8 @@ module ojv_st_cap #(
   reg     [    NUM_OPS*`OJV_PREG_W-1:0] vs2_next;
   reg     [                NUM_OPS-1:0] masked_reg;
   reg     [                NUM_OPS-1:0] masked_next;
+  reg     [                NUM_OPS-1:0] contig_reg;
+  reg     [                NUM_OPS-1:0] contig_next;
   reg     [    NUM_OPS*`OJV_ELEM_W-1:0] vstart_reg;
   reg     [    NUM_OPS*`OJV_ELEM_W-1:0] vstart_next;
   reg     [    NUM_OPS*`OJV_ELEM_W-1:0] evl_reg;
@@ -246,6 +251,8 @@ module ojv_st_cap #(
   // Combinational helpers
   reg     [                NUM_OPS-1:0] killed;
   reg     [                NUM_OPS-1:0] release_set;
+  reg                                   early_free;
+  reg                                   early_resv;
   reg     [                NUM_OPS-1:0] data_cand;
   reg     [                NUM_OPS-1:0] img_cand;
   reg     [                NUM_OPS-1:0] done_cand;
@@ -311,6 +318,14 @@ module ojv_st_cap #(
       release_set[end_free_ent] = 1'b1;
     end
 
+    // A contiguous store reads each of its slots once, in order, during its
+    // perform pass, so a slot is free again as soon as it has been read. The
+    // whole reservation goes back at the first read: the store is committed
+    // and its pass cannot stall on capture, so the next store may reserve now
+    // and capture into the slots as they come free.
+    early_free = rd_free_valid & contig_reg[rd_free_ent] & ~release_set[rd_free_ent];
+    early_resv = early_free & (resv_slots_reg[rd_free_ent*CNT_W+:CNT_W] != {CNT_W{1'b0}});
+
     for (i = 0; i < NUM_OPS; i = i + 1) begin
       data_cand[i] = (data_left_reg[i*CNT_W+:CNT_W] != {CNT_W{1'b0}}) & ~killed[i];
       img_cand[i] = (img_left_reg[i*CNT_W+:CNT_W] != {CNT_W{1'b0}}) & ~killed[i];
@@ -356,8 +371,9 @@ module ojv_st_cap #(
       end
     end
 
-    slots_back = {SCNT_W{1'b0}};
-    imgs_back  = {ICNT_W{1'b0}};
+    slots_back = early_resv ?
+        {{(SCNT_W - CNT_W) {1'b0}}, resv_slots_reg[rd_free_ent*CNT_W+:CNT_W]} : {SCNT_W{1'b0}};
+    imgs_back = {ICNT_W{1'b0}};
     for (i = 0; i < NUM_OPS; i = i + 1) begin
       if (release_set[i]) begin
         slots_back = slots_back + {{(SCNT_W - CNT_W) {1'b0}}, resv_slots_reg[i*CNT_W+:CNT_W]};
@@ -403,6 +419,7 @@ module ojv_st_cap #(
     vmask_next      = vmask_reg;
     vs2_next        = vs2_reg;
     masked_next     = masked_reg;
+    contig_next     = contig_reg;
     vstart_next     = vstart_reg;
     evl_next        = evl_reg;
     split_next      = split_reg;
@@ -459,6 +476,11 @@ module ojv_st_cap #(
         img_left_next[i*CNT_W+:CNT_W] = {CNT_W{1'b0}};
         cap_wait_next[i] = 1'b0;
       end
+    end
+    if (early_free) begin
+      free_slots_next[rd_free_slot] = 1'b1;
+      own_slots_next[rd_free_ent*NUM_SLOTS+{27'd0, rd_free_slot}] = 1'b0;
+      resv_slots_next[rd_free_ent*CNT_W+:CNT_W] = {CNT_W{1'b0}};
     end
 
     // Port B: one data register per cycle
@@ -564,6 +586,7 @@ module ojv_st_cap #(
       vmask_next[alloc_ent*`OJV_PREG_W+:`OJV_PREG_W] = st_alloc_rec[`OJV_OP_VMASK];
       vs2_next[alloc_ent*`OJV_PREG_W+:`OJV_PREG_W] = st_alloc_rec[`OJV_OP_VS2];
       masked_next[alloc_ent] = alloc_masked;
+      contig_next[alloc_ent] = (st_alloc_rec[`OJV_OP_MOP] == `OJV_MOP_UNIT);
       vstart_next[alloc_ent*`OJV_ELEM_W+:`OJV_ELEM_W] = st_alloc_rec[`OJV_OP_VSTART];
       evl_next[alloc_ent*`OJV_ELEM_W+:`OJV_ELEM_W] = st_alloc_rec[`OJV_OP_EVL];
       split_next[alloc_ent*`OJV_ELEM_W+:`OJV_ELEM_W] = st_alloc_split;
@@ -656,6 +679,7 @@ module ojv_st_cap #(
     vmask_reg       <= vmask_next;
     vs2_reg         <= vs2_next;
     masked_reg      <= masked_next;
+    contig_reg      <= contig_next;
     vstart_reg      <= vstart_next;
     evl_reg         <= evl_next;
     split_reg       <= split_next;

@@ -125,7 +125,7 @@ module ojv_rtrk_chk #(
 
   // Valid outputs are low from the second reset edge on
   logic reset_seen = 1'b0;
-  always @(posedge clk) reset_seen <= reset_seen || !rst_n;
+  always @(posedge clk) reset_seen <= !rst_n;
 
   a_valid_reset :
   assert property (@(posedge clk) !rst_n && reset_seen |-> !m_axi_arvalid && !rb_valid);

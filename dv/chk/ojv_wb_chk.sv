@@ -122,7 +122,7 @@ module ojv_wb_chk #(
 
   // Valid outputs are low from the second reset edge on
   logic reset_seen = 1'b0;
-  always @(posedge clk) reset_seen <= reset_seen || !rst_n;
+  always @(posedge clk) reset_seen <= !rst_n;
 
   a_valid_reset :
   assert property (@(posedge clk) !rst_n && reset_seen |-> !cpl_valid && !m_vrfw_valid);

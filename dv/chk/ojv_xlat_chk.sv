@@ -119,14 +119,22 @@ module ojv_xlat_chk #(
   logic                       check_ok;
   logic                       idle_ok;
 
+  function automatic logic has_killed(input logic [`OJV_TAG_W-1:0] tag);
+    foreach (items[j]) begin
+      if (items[j].killed && is_load(items[j].kind) && items[j].tag == tag) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic logic is_load(input logic [1:0] kind);
     return (kind == `OJV_ITEM_LOAD) || (kind == `OJV_ITEM_LOAD_END);
   endfunction
 
   // Scoreboards
-  // Every released item must be the oldest remaining one that fits. The items
-  // it passes over were dropped, which only a kill or an earlier fault of the
-  // same pass allows, and a dropped item never comes back.
+  // Every released item must be the oldest remaining live one that fits. A
+  // killed item never matches, because a re-dispatched op repeats the killed
+  // one's tag and lines exactly. The items a release passes over were dropped,
+  // which only a kill or an earlier fault of the same pass allows.
   always @(posedge clk) begin
     int   found;
     int   n;
@@ -146,7 +154,8 @@ module ojv_xlat_chk #(
       found = -1;
       if (ld_valid && ld_ready) begin
         for (int j = 0; j < items.size(); j++) begin
-          if (found < 0 && items[j].kind == `OJV_ITEM_LOAD && items[j].tag == ld_tag &&
+          if (found < 0 && !items[j].killed && items[j].kind == `OJV_ITEM_LOAD &&
+              items[j].tag == ld_tag &&
               items[j].lidx == ld_line[LIDX_W-1:0] && items[j].bmask == ld_bmask &&
               items[j].elem == ld_elem) begin
             found = j;
@@ -166,18 +175,25 @@ module ojv_xlat_chk #(
         for (int j = 0; j < items.size(); j++) begin
           if (found < 0 && is_load(
                   items[j].kind
-              ) && items[j].tag == wbe_end_tag && items[j].last) begin
+              ) && !items[j].killed && items[j].tag == wbe_end_tag && items[j].last) begin
             found = j;
           end
         end
       end
       if ((ld_valid && ld_ready) || (sl_valid && sl_ready) || wbe_end_valid) begin
         if (found < 0) begin
-          order_ok <= 1'b0;
-        end else begin
-          if (items[found].killed) begin
+          // A release of a killed load line or end is the kill rule broken,
+          // anything else unmatched is an order fault
+          if ((ld_valid && ld_ready && has_killed(
+                  ld_tag
+              )) || (wbe_end_valid && has_killed(
+                  wbe_end_tag
+              ))) begin
             killed_ok <= 1'b0;
+          end else begin
+            order_ok <= 1'b0;
           end
+        end else begin
           for (int j = 0; j < found; j++) begin
             if (!items[j].killed && !(is_load(
                     items[j].kind
@@ -331,9 +347,14 @@ NUM_OPS
   a_ready_in_reset :
   assert property (@(posedge clk) !rst_n |-> !lq_ready && !chk_req_ready);
 
+  // Registers take their reset at the first reset edge, so valids are checked
+  // from the second reset cycle on
+  logic reset_seen;
+  always @(posedge clk) reset_seen <= !rst_n;
+
   a_valid_in_reset :
   assert property (@(posedge clk)
-    !rst_n |-> !ld_valid && !sl_valid && !m_tlb_valid && !chk_rsp_valid && !abort_valid &&
+    !rst_n && reset_seen |-> !ld_valid && !sl_valid && !m_tlb_valid && !chk_rsp_valid && !abort_valid &&
                !wbe_issue_valid && !wbe_end_valid);
 
   // Queues
