@@ -392,6 +392,21 @@ module tb_ojv_rtrk;
     end
   end
 
+  // Cycle watchdog
+  localparam int STALL_LIMIT = 5000;
+  longint last_move = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n || (ld_valid && ld_ready) || (m_axi_arvalid && m_axi_arready) || m_axi_rvalid ||
+        (rb_valid && rb_ready) || rid_free_valid) begin
+      last_move <= cycle;
+    end else if (cycle - last_move > STALL_LIMIT) begin
+      $display("FAIL @%0t: no load line, AR, beat or free for %0d cycles", $time, STALL_LIMIT);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "tb_ojv_rtrk stalled");
+    end
+  end
+
   task automatic wait_cycles(input int n);
     repeat (n) @(posedge clk);
   endtask
