@@ -363,7 +363,7 @@ These are the outcomes wherever requests meet on one address or resource:
 Contracts with the neighbors
 ----------------------------
 
-The core dispatches in program order, uses each tag at most once among uncommitted ops, commits in program order and only after completion, and never kills a committed tag. A tag may be reused as soon as its op is committed or killed.
+The core dispatches in program order, uses each tag at most once among uncommitted ops, commits in program order and only after completion, and never kills a committed tag. A tag may be reused as soon as its op is committed, and from the cycle after its kill when it is killed. The core never commits an op in the cycle in which it kills that op or an older one. Because a kill takes effect one cycle after ``s_kill_valid``, a removed load may still write its own destination group in the kill cycle, so vector issue must not hand that group to another op before the next cycle.
 
 Vector issue renames onto 128 physical registers and resolves register dependences. It dispatches an op only after every register the op reads has been written. A load's destination group is not read or written by any other op while the load is in the LSU. The destination group handed to a load already holds the previous architectural value of ``vd``, so undisturbed elements keep it; ``s_disp_vdold`` names the group that held that value before renaming and must stay allocated until the load commits. The LSU reads source registers only before it completes the op, so vector issue may reuse them once the completion is seen. A bound checker in the testbench asserts this contract.
 

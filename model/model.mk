@@ -1,0 +1,25 @@
+# Murphi protocol models, run with rumur outside CI
+
+MODEL_DIR := build/model
+MODEL_NAMES := messages pipeline
+MODEL_RUMUR_FLAGS := --quiet --pack-state off --set-capacity 6000000000 --colour off
+
+.PHONY: model
+
+$(MODEL_DIR)/%.c: model/%.m
+	@mkdir -p $(MODEL_DIR)
+	rumur $(MODEL_RUMUR_FLAGS) --output $@ $<
+
+$(MODEL_DIR)/%: $(MODEL_DIR)/%.c
+	cc -O2 -mcx16 -o $@ $< -lpthread
+
+# A violation, a time-out or a missing completion line fails the target.
+model: $(addprefix $(MODEL_DIR)/,$(MODEL_NAMES))
+	@for m in $(MODEL_NAMES); do \
+	  echo "model $$m"; \
+	  timeout 300 $(MODEL_DIR)/$$m > $(MODEL_DIR)/$$m.log 2>&1; rc=$$?; \
+	  grep -A2 'State Space Explored' $(MODEL_DIR)/$$m.log | tail -1; \
+	  if [ $$rc -ne 0 ] || ! grep -q 'No error found' $(MODEL_DIR)/$$m.log; then \
+	    echo "model $$m FAILED (exit $$rc), see $(MODEL_DIR)/$$m.log"; exit 1; \
+	  fi; \
+	done
