@@ -80,11 +80,13 @@ module ojv_disp_chk #(
   wire cpl_fire = cpl_valid && cpl_ready;
   wire [`OJV_NUM_TAGS-1:0] push_onehot = q_push ? (64'd1 << s_disp_tag) : 64'd0;
 
-  // Reset: outputs quiet from the first reset edge on
+  // Reset: outputs quiet from the first reset edge on. A flop remembers that
+  // edge, because $past has no history in the first cycle of a run.
+  logic reset_seen = 1'b0;
+  always @(posedge clk) reset_seen <= !rst_n;
+
   assert property (@(posedge clk) !rst_n |-> !s_disp_ready);
-  assert property (@(posedge clk) !rst_n && $past(
-      !rst_n
-  ) |-> !op_valid && !cpl_valid && !kill_valid);
+  assert property (@(posedge clk) !rst_n && reset_seen |-> !op_valid && !cpl_valid && !kill_valid);
 
   // Handshakes hold until taken or killed
   assert property (@(posedge clk) disable iff (!rst_n)

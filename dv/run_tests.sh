@@ -1,0 +1,97 @@
+#!/usr/bin/env bash
+# Build the top-level testbench once, then run every test of dv/tests/list.txt
+set -u
+cd "$(dirname "$0")/.."
+
+build=build/tb
+list=dv/tests/list.txt
+known=dv/tests/known_issues.txt
+mkdir -p "$build/logs"
+rm -f "$build"/logs/*.log
+
+checkers=()
+if [ -f dv/chk/ojv_chk.f ]; then
+  checkers=(-f dv/chk/ojv_chk.f)
+fi
+
+# The test tasks compile into one large coroutine that takes many minutes at
+# the default -Os, so the C++ is built with light optimisation
+if ! verilator --binary --timing --assert -j 0 --x-initial unique --x-assign unique \
+  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
+  --top-module ojv_tb_top -Mdir "$build/obj" -o ojv_tb \
+  -f rtl/ojv_lsu.f "${checkers[@]}" -Idv/tb \
+  dv/tb/ojv_ref_pkg.sv dv/tb/ojv_tb_tlb.sv dv/tb/ojv_tb_axi.sv dv/tb/ojv_tb_apb.sv \
+  dv/tb/ojv_tb_top.sv >"$build/build.log" 2>&1; then
+  tail -n 40 "$build/build.log"
+  echo "build failed"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+# A run without a final line failed: an assertion, a crash or the time limit
+run_one() {
+  local name=$1 seed=$2
+  local log="$BUILD_DIR/logs/${name}_${seed}.log"
+  timeout 300 "$BUILD_DIR/obj/ojv_tb" +test="$name" +seed="$seed" \
+    +verilator+rand+reset+2 +verilator+seed+"$seed" >"$log" 2>&1
+  local status=$?
+  local line
+  line=$(grep -E "^(PASS|FAIL) " "$log" | tail -n 1)
+  if [ -z "$line" ]; then
+    local reason
+    reason=$(grep -m 1 -E "%(Error|Fatal)" "$log")
+    [ "$status" -eq 124 ] && reason="time limit"
+    line="FAIL $name seed=$seed: no final line (${reason:-crash, exit $status})"
+  fi
+  grep -E "^PERF " "$log"
+  echo "$line"
+}
+export -f run_one
+export BUILD_DIR="$build"
+
+grep -Ev '^[[:space:]]*(#|$)' "$list" |
+  xargs -P "$(nproc)" -L 1 bash -c 'run_one "$@"' _ >"$build/results.txt"
+
+# A known test name counts as fixed only when every run of it passed
+declare -A is_known name_failed
+if [ -f "$known" ]; then
+  while read -r name _; do
+    is_known[$name]=1
+  done < <(grep -Ev '^[[:space:]]*(#|$)' "$known")
+fi
+
+passed=0
+failed=0
+known_failed=0
+grep -E "^PERF " "$build/results.txt"
+while read -r line; do
+  read -r verdict name _ <<<"$line"
+  echo "$line"
+  if [ "$verdict" = PASS ]; then
+    passed=$((passed + 1))
+  elif [ -n "${is_known[$name]:-}" ]; then
+    name_failed[$name]=1
+    known_failed=$((known_failed + 1))
+  else
+    failed=$((failed + 1))
+  fi
+done < <(grep -E "^(PASS|FAIL) " "$build/results.txt" | sort -k2,2 -s)
+
+fixed=0
+for name in "${!is_known[@]}"; do
+  if ! grep -qE "^(PASS|FAIL) $name " "$build/results.txt"; then
+    continue
+  fi
+  if [ -n "${name_failed[$name]:-}" ]; then
+    echo "KNOWN $name"
+  else
+    echo "FIXED $name"
+    fixed=$((fixed + 1))
+  fi
+done
+
+echo "$known_failed runs of known issues failed"
+echo "$passed passed, $failed failed"
+if [ "$failed" -ne 0 ] || [ "$fixed" -ne 0 ]; then
+  exit 1
+fi
