@@ -343,7 +343,11 @@ A store writes the bytes of every active element to memory and nothing else. Wit
 
 A load that traps at element e has written every active element below e as above. Elements at and above e may hold their old value, their memory value, or all ones if they are agnostic. A store that traps at e writes exactly its active elements below e after commit and none at or above e. A fault-only-first load whose first fault is at e > 0 completes as done with ``m_cpl_vl_valid`` set and ``m_cpl_vl`` = e; elements at and above e follow the trapping-load rule. A fault at e = 0 traps.
 
-A fault binds to the lowest active element that has a byte on the faulting page (TLB fault) or in the failing line (AXI error). A masked-off element never faults. An op with several faults reports the lowest element.
+A fault binds to the lowest active element that has a byte on the faulting page (TLB fault) or in the failing line (AXI error). A masked-off element never faults. An op with several faults reports the lowest element, whatever order the faults arrive in.
+
+An indexed load that traps at e must leave a restart correct even when its destination is also its index register. Before it reports the trap, the LSU writes the destination elements at and above e back from the group named by ``s_disp_vdold``, so the destination holds the pre-instruction values above the trap.
+
+A read that gets no R beat within ``RD_WDOG`` cycles of its AR handshake is an access fault at the lowest active element of its line. Its read ID stays allocated until the late beat has arrived and the error has been taken, and the late beat is then dropped. A beat and a timeout in the same cycle count as the beat.
 
 Ordering
 --------
@@ -353,7 +357,7 @@ These are the outcomes wherever requests meet on one address or resource:
 - A load sees every older store to an overlapping byte, after that store has committed and performed. The core must commit the store for the load to complete. Physical addresses decide, so two virtual pages mapped to one frame are ordered.
 - A younger store never affects an older load.
 - Stores reach memory only after commit, in commit order for common bytes.
-- Loads are not ordered with each other.
+- Loads are not ordered with each other, except that an ordered indexed op issues each line only after the previous line's R or B response has arrived, so another master sees its accesses in element order.
 - A kill and the killed op's last read beat in the same cycle: the op is removed, the beat is discarded and its read ID returns to the free list.
 - A kill and the killed op's completion in the same cycle: no completion is seen.
 - Commit and kill of the same tag in one cycle: not allowed.

@@ -1,0 +1,130 @@
+Design review
+=============
+
+The plan was reviewed before design by reviewers who had only the requirements and the plan, and a second time later by reading the plan against the requirements. Each finding below has a failing case, a severity, the fix (or the reason there is none) and the test or run that covers it. The status column says whether that test exists and passes in this release; a planned test is one that is written into the test plan but cannot run yet because its part is not built.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A ``vle64`` writes a group that a younger ``vluxei64`` uses as its index, or a younger load overwrites a group an older store has not captured yet. Holds compared memory only, so the gather used stale indices.
+     - data corruption
+     - Register dependences belong to vector issue, which renames onto 128 physical registers. The LSU's bound checker asserts the contract.
+     - Every top-level test renames in the core model. The expected-failure test of the contract checker is planned with the indexed ops.
+   * - R2
+     - An older gather's index read and a younger masked store's mask capture use VRF port A in one cycle; the data comes back with no owner. A store also wrote two images per cycle into one array.
+     - data corruption
+     - One port-A arbiter in the AGU with a two-cycle owner pipe. Index and mask images live in their own array, data slots in another, one write per cycle each.
+     - Masked loads and masked stores in the random tests meet on port A; the AGU checker has a cover point on contention, but cover points are not collected yet. The gather and indexed-store contention test is planned with the indexed ops.
+   * - R3
+     - Virtual pages 0x10000 and 0x50000 map one frame. A ``vse64`` to the first and a younger ``vle64`` from the second have disjoint virtual ranges, so the load read stale bytes.
+     - wrong result
+     - Ranges are physical. Stores record their per-page ranges from their check, contiguous loads translate their pages before they are released, strided and indexed loads count as wide.
+     - top-level tests ``alias`` and ``store_load``
+   * - R4
+     - A store trapped at element 0, or with an all-zero mask, sends no write and so gets no B. It kept its op-table entry and slots and later loads hung.
+     - deadlock
+     - A store leaves the op table when its perform pass has ended and it has no write in flight, and its slots are freed at pass end at the latest.
+     - top-level test ``store_nothing`` (stores trapped at their first element and all-masked stores, each followed by a load and a store to the same bytes); the scatter form is planned with the indexed ops
+   * - R5
+     - An LMUL-8 ``vle64`` stream at base 64m + 8 took two VRF writes per line; ``vse64`` at that base held op k+1's first line for op k's B on the shared line.
+     - target missed
+     - A carry register in wb merges in-order lines into one write per register. st waits only when strobes overlap.
+     - performance tests ``perf_vle64_aligned``, ``perf_vle64_misaligned``, ``perf_vse64_aligned``, ``perf_vse64_misaligned``
+   * - R6
+     - ``vluxei64`` at LMUL 1 paid the two-cycle VRF read and the scheduling per op: 2.0 elements per cycle against 2.5.
+     - target missed
+     - ord names the next op during the current pass and the AGU prefetches its mask and first index register.
+     - planned with the indexed ops (8-in-2 gather at LMUL 1 and 8, masked and unmasked)
+   * - R7
+     - A kill in the same cycle as the killed op's last beat: the beat was queued, missed the one-cycle kill and was applied after the tag was reused. A late beat after a watchdog timeout did the same. A kill also needed 64 reads of a one-port RAM.
+     - data corruption
+     - Per-ID tag and discard bit in flops. A kill sets the discard bit of every unfreed ID of a killed tag, including an AR waiting for ARREADY, and wb gates writes and counts on it.
+     - rtrk unit test (kill in the cycle of the last beat); top-level tests ``kill_last_beat``, ``kill_inflight`` and ``kill_arready_low``; the timeout case is planned with the watchdog
+   * - R8
+     - A load fills the page cache for a read-only page, and a younger store hits that entry and writes without a permission check.
+     - data corruption
+     - Each page-cache entry records whether a store request filled it; a store lookup hits only such an entry.
+     - top-level test ``ro_store``
+   * - R9
+     - A random gather needs about 0.82 TLB requests per cycle. With credits returned a cycle late, a 4-cycle TLB gives only 0.80.
+     - target missed (minor)
+     - A credit is reused in the cycle its reply arrives. The target runs use a 2-cycle TLB.
+     - planned with the indexed ops (random gather target, with a 4-cycle TLB run beside it)
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - Store S (tag 5) commits but its perform pass is held up by AXI backpressure. The core reuses tag 5 for a load and then kills it. A kill that matches by tag alone also removes S, whose lines are lost.
+     - data corruption
+     - Kills match only uncommitted ops. Store items are killed by op-table entry, and ord reports an entry as killed only while it is uncommitted; commit selects the uncommitted entry of its tag.
+     - top-level test ``store_tag_reuse``
+   * - S2
+     - ``vluxei64.v v8, (x10), v8`` traps at element 3 after elements 4 to 7 were written, so the resumed instruction reads loaded data as indices.
+     - wrong result
+     - Vector issue passes the previous physical destination group on ``s_disp_vdold`` and keeps it until commit. Before an indexed load reports a trap at e, wb restores the destination elements at and above e from that group.
+     - planned with the indexed ops (gather with vd equal to vs2, trapping at element 3, then resumed)
+   * - S3
+     - A committed strided store is translated again at perform time; after an eviction and a page-table change the new walk faults or returns another frame.
+     - data corruption
+     - A store never translates again after its check. Contiguous stores keep their two physical pages in ord. Strided and indexed stores will keep the pages found by their check pass in a page list reserved per store.
+     - top-level test ``store_remap_before_perform`` for contiguous stores; the strided form is planned
+   * - S4
+     - An ordered indexed store writes data to line A and a flag to line B; the two writes have different AXI IDs and may be performed in either order.
+     - ordering
+     - For ordered indexed ops each line is issued only after the previous line's R or B has arrived.
+     - planned with the indexed ops (ordered scatter with a delayed first B; the second AW must wait)
+   * - S5
+     - A killed load's TLB request is still outstanding when a fence is accepted; the late reply refills the page cache with a translation from before the fence.
+     - data corruption
+     - The fence is accepted only when no TLB request is outstanding, including requests of killed ops.
+     - top-level test ``fence_after_killed_miss``
+   * - S6
+     - A read timeout's error entry waits behind a long wb job while the late beat frees the ID; a new load reuses the ID and gets the false fault, and the timed-out load never completes.
+     - hang and wrong trap
+     - A timed-out flag separate from the discard bit. The ID is freed only when its late beat has arrived and wb has consumed the error entry, and the error entry counts the line as returned.
+     - planned with the read watchdog
+
+Protocol model
+--------------
+
+The Murphi models (see Protocol model) found no violation of the design rules, but each counterexample met while building them shows a slip the RTL could make too, so each is a directed test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - A page fault reported by xlat for element 1 overwrites a read timeout already recorded for element 0 of the same load.
+     - wrong trap
+     - Errors of one op merge by the lowest element, whatever order they arrive in.
+     - top-level test ``late_fault_after_timeout``, a known issue until the read watchdog is built
+   * - P2
+     - A store traps at element 1 after its line with element 0 was sent; a younger load of that line is released while the write still waits for its B.
+     - wrong result
+     - A store's checked range holds younger loads until the store leaves ord, which is after its last B.
+     - top-level tests ``store_trap_partial_load`` and ``store_trap_partial_load_alias``
