@@ -3,6 +3,8 @@
 SHELL := /bin/bash
 BUILD := build
 RTL_F := rtl/ojv_lsu.f
+SYN_F := rtl/ojv_lsu_syn.f
+MACRO_MODELS := syn/fakeregfile_64x64.v syn/fakeregfile_128x64.v
 TOP := ojv_lsu
 VERILATOR ?= verilator
 SLANG ?= slang
@@ -17,10 +19,13 @@ all: lint elab test
 # What CI runs
 ci: lint elab test
 
-# Verilator -Wall and slang on the product build
+# Verilator -Wall and slang on both shipped builds: simulation RAMs and
+# register-file macros
 lint:
 	$(VERILATOR) --lint-only -Wall -f $(RTL_F) --top-module $(TOP)
 	$(SLANG) -q -f $(RTL_F) --top $(TOP)
+	$(VERILATOR) --lint-only -Wall -f $(SYN_F) $(MACRO_MODELS) --top-module $(TOP)
+	$(SLANG) -q -f $(SYN_F) $(MACRO_MODELS) --top $(TOP)
 
 # Yosys elaboration: no latch, no combinational loop, no undriven or multiply driven net
 elab:

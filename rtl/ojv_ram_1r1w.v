@@ -3,9 +3,10 @@
 // Simulation and small arrays use the behavioural model below: synchronous
 // read, data valid the cycle after rd_en and held until the next read. A read
 // of the address being written in the same cycle returns an undefined value,
-// so no user may depend on it. The synthesis build defines OJV_SYNTH_MACROS and
-// maps arrays of more than 4,096 bits to the ASAP7 register-file macros in
-// syn/ (ojv_ram_macro.v).
+// so no user may depend on it, and read data is only used in the cycle after
+// rd_en. The synthesis build (ojv_lsu_syn.f) defines OJV_SYNTH_MACROS and maps
+// arrays of more than 4,096 bits to ASAP7 register files through
+// ojv_ram_macro.
 module ojv_ram_1r1w #(
     parameter WIDTH = 64,
     parameter DEPTH = 64

@@ -1,0 +1,23 @@
++incdir+rtl
++define+OJV_SYNTH_MACROS
+rtl/ojv_fifo.v
+rtl/ojv_ram_macro.v
+rtl/ojv_ram_1r1w.v
+rtl/ojv_cpl_arb.v
+rtl/ojv_disp.v
+rtl/ojv_ord.v
+rtl/ojv_agu_porta.v
+rtl/ojv_agu_contig.v
+rtl/ojv_agu_walk.v
+rtl/ojv_agu.v
+rtl/ojv_xlat_pcache.v
+rtl/ojv_xlat_miss.v
+rtl/ojv_xlat.v
+rtl/ojv_rtrk.v
+rtl/ojv_wb.v
+rtl/ojv_st_cap.v
+rtl/ojv_st_asm.v
+rtl/ojv_st_wtrk.v
+rtl/ojv_st.v
+rtl/ojv_regs.v
+rtl/ojv_lsu.v
