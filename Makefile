@@ -17,7 +17,7 @@ UNIT_TESTS := agu rtrk st
 all: lint elab test
 
 # What CI runs
-ci: lint elab test
+ci: lint elab test formal
 
 # Verilator -Wall and slang on both shipped builds: simulation RAMs and
 # register-file macros
@@ -43,6 +43,7 @@ test-top:
 	bash dv/run_tests.sh
 
 -include model/model.mk
+-include formal/formal.mk
 
 clean:
 	rm -rf $(BUILD)

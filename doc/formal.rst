@@ -25,7 +25,7 @@ Size
      - 48, 6
      - 48, 6
 
-The tag count is not a module parameter, so the proofs read ``formal/ojv_formal_defs.vh`` in place of ``ojv_defs.vh``. It includes the product header and redefines only ``OJV_TAG_W`` and ``OJV_NUM_TAGS``. With 64 tags the per-tag state of ``ojv_wb`` made even a 10-cycle bounded check take minutes. Nothing in either unit depends on the tag width beyond the array sizes.
+The tag count is not a module parameter, so the proofs read ``formal/ojv_formal_defs.vh`` in place of ``ojv_defs.vh``. It includes the product header and redefines only ``OJV_TAG_W`` and ``OJV_NUM_TAGS``. With 64 tags a first bounded run took about three minutes to reach 12 cycles. Nothing in either unit depends on the tag width beyond the array sizes.
 
 How the harness follows a line
 ------------------------------
@@ -58,7 +58,7 @@ Properties
      - ``ojv_formal_sva``: ``a_bytes_not_twice``, ``a_bytes_before_cpl``.
    * - ``progress``
      - With no kill and no fill, ARREADY and ``cpl_ready`` high and each beat back within 8 cycles of its AR, every pass completes within 16 cycles of the later of its end pulse and its last beat.
-     - ``ojv_formal_sva``: ``a_cpl_in_time``, with the window restarted by any fill or a low ``cpl_ready`` and a limit of ``NUM_RIDS`` + 2 x tags + 16 cycles.
+     - ``ojv_formal_sva``: ``a_cpl_in_time``, with the window restarted by any fill or a low ``cpl_ready`` and a limit of 2 x ``NUM_RIDS`` + tags + 8 cycles (20 at the proof size).
 
 We chose 16 cycles as our estimate of the worst case: up to four lines of other passes ahead in the beat queue, two write slots per line when a carry of another tag goes first, the two readiness stages, and the completions of the other three tags queued ahead. A limit of 8 already fails 14 cycles after reset.
 
@@ -91,35 +91,37 @@ The results below are from one ``make formal`` run on an 8-core machine, with th
      - Result
    * - ``life``
      - abc bmc3
-     - 14
-     - 40 s
+     - 15
+     - 84 s
      - pass
    * - ``kill``
      - abc bmc3
-     - 13
-     - 36 s
+     - 14
+     - 84 s
      - pass
    * - ``cpl``
      - abc bmc3
      - 12
-     - 50 s
+     - 38 s
      - pass
    * - ``bytes``
      - abc bmc3
      - 12
-     - 57 s
+     - 48 s
      - pass
    * - ``progress``
      - abc bmc3
-     - 23
-     - 11 s
+     - 26
+     - 37 s
      - pass
 
-No proof is unbounded. The ``_pdr`` tasks of ``formal/ojv_rtrk_wb.sby`` run the same properties in abc pdr, and none of them converged within the 290-second limit (they are not part of ``make formal``). ``smtbmc`` with yices, bitwuzla or boolector reached fewer steps than ``abc bmc3`` in the same time. A line accepted in the first cycle after reset completes at the earliest in cycle 10, so ``cpl`` and ``bytes`` cover passes of one or two lines with kills and other tags' traffic around them. ``life`` is deep enough for all four IDs to be used and a freed one to be issued again.
+The whole run took 85 seconds. Each further cycle of depth costs roughly three to eight times the one before. With depth 13, ``cpl`` and ``bytes`` did not finish in the two minutes we gave them, and with one more cycle ``life``, ``kill`` and ``progress`` took about three minutes each while the machine was busy.
+
+No proof is unbounded. The ``_pdr`` tasks of ``formal/ojv_rtrk_wb.sby`` run the same properties in abc pdr. ``life``, ``kill``, ``cpl`` and ``progress`` ran to the 290-second limit without converging (``bytes`` was not tried), so they are not part of ``make formal``. ``smtbmc`` with yices, bitwuzla or boolector reached fewer steps than ``abc bmc3`` in the same time. A line accepted in the first cycle after reset completes at the earliest in cycle 10, so ``cpl`` and ``bytes`` cover passes of one or two lines with kills and other tags' traffic around them. ``life`` is deep enough for all four IDs to be used and a freed one to be issued again.
 
 No counterexample in the design was found. The counterexamples met while the harness was written were harness faults.
 
-To show that the bounded proofs can fail, we applied one fault at a time to a copy of the RTL and ran the proof at the depth above. Each fault was found within the depth, except the carry fault in ``cpl``, which only ``bytes`` can see.
+To show that the bounded proofs can fail, we applied one fault at a time to a copy of the RTL and ran the proof at depth 14 (``life``), 13 (``kill``) or 12 (the others). Each fault was found within the depth, except the carry fault in ``cpl``, which only ``bytes`` can see.
 
 .. list-table::
    :header-rows: 1
@@ -157,6 +159,6 @@ What is not proved
 Running
 -------
 
-``make formal`` needs SymbiYosys, Yosys with ``read_slang`` and yosys-abc. Each task leaves its work folder and log in ``build/formal/<task>``, and a failed task leaves its counterexample trace there as ``engine_0/trace.vcd``. The depths are set in ``formal/ojv_rtrk_wb.sby``, and each task has a 290-second limit.
+``make formal`` needs SymbiYosys, Yosys with ``read_slang`` and yosys-abc. Each task leaves its work folder and log in ``build/formal/<task>``, and a failed task leaves its counterexample trace there as ``engine_0/trace.vcd``. The depths are set in ``formal/ojv_rtrk_wb.sby``, and each task has a 290-second limit. Its file paths are relative to the project root, so a single task, such as one of the ``_pdr`` tasks, is run from there with ``sby -f -d build/formal/<task> formal/ojv_rtrk_wb.sby <task>``.
 
-``formal/ojv_formal_sva.sv`` is bound into ``ojv_lsu``. It passes ``verilator --lint-only -Wall --assert`` and ``slang`` against ``rtl/ojv_lsu.f``. We also built the top-level testbench with it and the bound checkers and ran ``kill_inflight``, ``kill_arready_low``, ``store_tag_reuse``, ``us_load``, ``us_misaligned``, ``read_error``, ``fof``, ``whole_reg``, ``mask_ldst``, ``random_faults`` (seed 1) and ``random`` (seeds 1 to 6), and none of its assertions fired. ``dv/run_tests.sh`` does not read the file yet.
+``formal/ojv_formal_sva.sv`` is bound into ``ojv_lsu``. It passes ``verilator --lint-only -Wall --assert`` and ``slang`` against ``rtl/ojv_lsu.f``. We also built the top-level testbench with it and the bound checkers and ran ``kill_arready_low``, ``store_tag_reuse``, ``us_load``, ``us_misaligned``, ``read_error``, ``fof``, ``whole_reg``, ``mask_ldst``, ``random_faults`` (seed 1) and ``random`` (seeds 1 to 6), and none of its assertions fired. ``dv/run_tests.sh`` does not read the file yet.

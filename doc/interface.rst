@@ -48,7 +48,7 @@ Parameters
      - 6
      - AXI ID width
 
-The product is built with the defaults. The formal harness builds the same RTL with ``VLEN = 128`` and ``NUM_RIDS = 4``.
+The product is built with the defaults. The formal harness builds the same RTL with ``VLEN = 128`` and ``NUM_RIDS = 4``, and with four tags instead of 64 through its own copy of the definitions header.
 
 Clock and reset
 ---------------

@@ -1,0 +1,624 @@
+// Formal harness: read tracker and writeback together, VLEN 128, four read IDs
+//
+// Every input is free apart from the environment assumptions below. The
+// harness tags each line through its address (bits 1:0 tag, bit 2 pass
+// generation, bit 3 watched line) and marks the data of one watched line and
+// the register of one watched fill, so the assertions can follow them to the
+// VRF port without looking inside the design. Define CHECK_LIFE, CHECK_KILL,
+// CHECK_CPL, CHECK_BYTES or CHECK_PROGRESS to select the assertions of one
+// proof.
+`include "ojv_defs.vh"
+
+module ojv_rtrk_wb_formal #(
+    parameter VLEN       = 128,
+    parameter NUM_RIDS   = 4,
+    parameter PA_W       = 48,
+    parameter AXI_ID_W   = 6,
+    parameter BEAT_LIMIT = 8,
+    parameter CPL_LIMIT  = 16
+) (
+    input wire clk,
+
+    input wire                     kill_valid,
+    input wire [`OJV_NUM_TAGS-1:0] kill_mask,
+
+    input wire                      ld_valid,
+    input wire [    `OJV_TAG_W-1:0] ld_tag,
+    input wire                      ld_gen,
+    input wire                      ld_watch,
+    input wire [        VLEN/8-1:0] ld_bmask,
+    input wire [               1:0] ld_elem_low,
+    input wire [               3:0] ld_reg_low,
+    input wire [$clog2(VLEN/8)-1:0] ld_rot,
+
+    input wire                m_axi_arready,
+    input wire                m_axi_rvalid,
+    input wire [AXI_ID_W-1:0] m_axi_rid,
+    input wire [         1:0] m_axi_rresp,
+    input wire                m_axi_rlast,
+
+    input wire                  fl_valid,
+    input wire [`OJV_TAG_W-1:0] fl_tag,
+    input wire                  fl_watch,
+    input wire [           5:0] fl_reg_low,
+    input wire [    VLEN/8-1:0] fl_bmask,
+
+    input wire                    wbe_end_valid,
+    input wire [  `OJV_TAG_W-1:0] wbe_end_tag,
+    input wire                    wbe_end_fof,
+    input wire                    wbe_end_err,
+    input wire [             1:0] wbe_end_elem_low,
+    input wire [`OJV_CAUSE_W-1:0] wbe_end_cause,
+
+    input wire        cpl_ready,
+    input wire [15:0] rd_wdog_limit
+);
+
+  localparam VLENB = VLEN / 8;
+  localparam OFF_W = $clog2(VLENB);
+  localparam LINE_W = PA_W - OFF_W;
+  localparam RID_W = $clog2(NUM_RIDS);
+  localparam TAG_W = `OJV_TAG_W;
+  localparam PREG_W = `OJV_PREG_W;
+  localparam T_W = `OJV_TAG_W;
+  localparam NUM_TAGS = `OJV_NUM_TAGS;
+  localparam CNT_W = 4;
+  localparam WAIT_W = 6;
+  localparam TIMER_W = 5;
+  localparam [7:0] MARK = 8'h5A;
+  localparam GEN_BIT = T_W;
+  localparam WATCH_BIT = T_W + 1;
+  localparam FILL_WATCH_BIT = PREG_W - 1;
+  localparam USED_W = 16;
+
+  // Reset in the first cycle only
+  reg started_reg = 1'b0;
+  always @(posedge clk) started_reg <= 1'b1;
+  wire                    rst_n = started_reg;
+
+  // Design under test
+  wire                    ld_ready;
+  wire                    m_axi_arvalid;
+  wire [    AXI_ID_W-1:0] m_axi_arid;
+  wire [        PA_W-1:0] m_axi_araddr;
+  wire [             7:0] m_axi_arlen;
+  wire [             2:0] m_axi_arsize;
+  wire [             1:0] m_axi_arburst;
+  wire                    m_axi_rready;
+  wire                    rb_valid;
+  wire                    rb_ready;
+  wire [       RID_W-1:0] rb_id;
+  wire [             1:0] rb_resp;
+  wire                    rb_rd_en;
+  wire [       RID_W-1:0] rb_rd_id;
+  wire [        VLEN-1:0] rb_rd_data;
+  wire [       TAG_W-1:0] rb_rd_tag;
+  wire [       VLENB-1:0] rb_rd_bmask;
+  wire [ `OJV_ELEM_W-1:0] rb_rd_elem;
+  wire [      PREG_W-1:0] rb_rd_reg;
+  wire [       OFF_W-1:0] rb_rd_rot;
+  wire [    NUM_RIDS-1:0] rid_discard;
+  wire                    rid_free_valid;
+  wire [       RID_W-1:0] rid_free_id;
+  wire                    rtrk_idle;
+  wire                    fl_ready;
+  wire                    wbe_issue_valid;
+  wire [       TAG_W-1:0] wbe_issue_tag;
+  wire                    m_vrfw_valid;
+  wire [      PREG_W-1:0] m_vrfw_reg;
+  wire [        VLEN-1:0] m_vrfw_data;
+  wire [       VLENB-1:0] m_vrfw_be;
+  wire                    cpl_valid;
+  wire [       TAG_W-1:0] cpl_tag;
+  wire                    cpl_trap;
+  wire [`OJV_CAUSE_W-1:0] cpl_cause;
+  wire [ `OJV_ELEM_W-1:0] cpl_vstart;
+  wire                    cpl_vl_valid;
+  wire [ `OJV_ELEM_W-1:0] cpl_vl;
+  wire                    wb_idle;
+
+  // Element numbers only order errors, so two bits of them are enough
+  wire [ `OJV_ELEM_W-1:0] ld_elem = {{(`OJV_ELEM_W - 2) {1'b0}}, ld_elem_low};
+  wire [ `OJV_ELEM_W-1:0] wbe_end_elem = {{(`OJV_ELEM_W - 2) {1'b0}}, wbe_end_elem_low};
+
+  // Line address: tag, pass generation, watched flag
+  wire [      LINE_W-1:0] ld_line = {{(LINE_W - T_W - 2) {1'b0}}, ld_watch, ld_gen, ld_tag};
+  wire [      PREG_W-1:0] ld_reg = {3'b000, ld_reg_low};
+  wire [      PREG_W-1:0] fl_reg = {fl_watch, fl_reg_low};
+
+  wire [        VLEN-1:0] m_axi_rdata;
+
+  // xlat raises the issue event with every accepted load line
+  assign wbe_issue_valid = ld_valid && ld_ready;
+  assign wbe_issue_tag   = ld_tag;
+
+  ojv_rtrk #(
+      .VLEN    (VLEN),
+      .NUM_RIDS(NUM_RIDS),
+      .PA_W    (PA_W),
+      .AXI_ID_W(AXI_ID_W)
+  ) u_rtrk (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .kill_valid    (kill_valid),
+      .kill_mask     (kill_mask),
+      .ld_valid      (ld_valid),
+      .ld_ready      (ld_ready),
+      .ld_tag        (ld_tag),
+      .ld_line       (ld_line),
+      .ld_bmask      (ld_bmask),
+      .ld_elem       (ld_elem),
+      .ld_reg        (ld_reg),
+      .ld_rot        (ld_rot),
+      .m_axi_arvalid (m_axi_arvalid),
+      .m_axi_arready (m_axi_arready),
+      .m_axi_arid    (m_axi_arid),
+      .m_axi_araddr  (m_axi_araddr),
+      .m_axi_arlen   (m_axi_arlen),
+      .m_axi_arsize  (m_axi_arsize),
+      .m_axi_arburst (m_axi_arburst),
+      .m_axi_rvalid  (m_axi_rvalid),
+      .m_axi_rready  (m_axi_rready),
+      .m_axi_rid     (m_axi_rid),
+      .m_axi_rdata   (m_axi_rdata),
+      .m_axi_rresp   (m_axi_rresp),
+      .m_axi_rlast   (m_axi_rlast),
+      .rb_valid      (rb_valid),
+      .rb_ready      (rb_ready),
+      .rb_id         (rb_id),
+      .rb_resp       (rb_resp),
+      .rb_rd_en      (rb_rd_en),
+      .rb_rd_id      (rb_rd_id),
+      .rb_rd_data    (rb_rd_data),
+      .rb_rd_tag     (rb_rd_tag),
+      .rb_rd_bmask   (rb_rd_bmask),
+      .rb_rd_elem    (rb_rd_elem),
+      .rb_rd_reg     (rb_rd_reg),
+      .rb_rd_rot     (rb_rd_rot),
+      .rid_discard   (rid_discard),
+      .rid_free_valid(rid_free_valid),
+      .rid_free_id   (rid_free_id),
+      .rd_wdog_limit (rd_wdog_limit),
+      .idle          (rtrk_idle)
+  );
+
+  ojv_wb #(
+      .VLEN    (VLEN),
+      .NUM_RIDS(NUM_RIDS)
+  ) u_wb (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .kill_valid     (kill_valid),
+      .kill_mask      (kill_mask),
+      .rb_valid       (rb_valid),
+      .rb_ready       (rb_ready),
+      .rb_id          (rb_id),
+      .rb_resp        (rb_resp),
+      .rb_rd_en       (rb_rd_en),
+      .rb_rd_id       (rb_rd_id),
+      .rb_rd_data     (rb_rd_data),
+      .rb_rd_tag      (rb_rd_tag),
+      .rb_rd_bmask    (rb_rd_bmask),
+      .rb_rd_elem     (rb_rd_elem),
+      .rb_rd_reg      (rb_rd_reg),
+      .rb_rd_rot      (rb_rd_rot),
+      .rid_discard    (rid_discard),
+      .rid_free_valid (rid_free_valid),
+      .rid_free_id    (rid_free_id),
+      .fl_valid       (fl_valid),
+      .fl_ready       (fl_ready),
+      .fl_tag         (fl_tag),
+      .fl_reg         (fl_reg),
+      .fl_bmask       (fl_bmask),
+      .wbe_issue_valid(wbe_issue_valid),
+      .wbe_issue_tag  (wbe_issue_tag),
+      .wbe_end_valid  (wbe_end_valid),
+      .wbe_end_tag    (wbe_end_tag),
+      .wbe_end_fof    (wbe_end_fof),
+      .wbe_end_err    (wbe_end_err),
+      .wbe_end_elem   (wbe_end_elem),
+      .wbe_end_cause  (wbe_end_cause),
+      .m_vrfw_valid   (m_vrfw_valid),
+      .m_vrfw_reg     (m_vrfw_reg),
+      .m_vrfw_data    (m_vrfw_data),
+      .m_vrfw_be      (m_vrfw_be),
+      .cpl_valid      (cpl_valid),
+      .cpl_ready      (cpl_ready),
+      .cpl_tag        (cpl_tag),
+      .cpl_trap       (cpl_trap),
+      .cpl_cause      (cpl_cause),
+      .cpl_vstart     (cpl_vstart),
+      .cpl_vl_valid   (cpl_vl_valid),
+      .cpl_vl         (cpl_vl),
+      .idle           (wb_idle)
+  );
+
+  // Events
+  wire                  ld_fire = ld_valid && ld_ready;
+  wire                  ar_fire = m_axi_arvalid && m_axi_arready;
+  wire                  beat = m_axi_rvalid && m_axi_rready;
+  wire                  taken = cpl_valid && cpl_ready;
+  wire    [    T_W-1:0] ld_t = ld_tag;
+  wire    [    T_W-1:0] fl_t = fl_tag;
+  wire    [    T_W-1:0] end_t = wbe_end_tag;
+  wire    [  RID_W-1:0] ar_idx = m_axi_arid[RID_W-1:0];
+  wire    [  RID_W-1:0] r_idx = m_axi_rid[RID_W-1:0];
+  wire    [    T_W-1:0] cpl_t = cpl_tag[T_W-1:0];
+  wire    [    T_W-1:0] ar_t = m_axi_araddr[OFF_W+:T_W];
+  wire                  ar_gen = m_axi_araddr[OFF_W+GEN_BIT];
+  wire                  ar_watch = m_axi_araddr[OFF_W+WATCH_BIT];
+  wire                  ld_killed = kill_valid && kill_mask[ld_tag];
+  wire                  fl_killed = kill_valid && kill_mask[fl_tag];
+
+  // Destination bytes of the arriving line: hi part in ld_reg, lo part in
+  // ld_reg - 1, as wb places them
+  wire    [2*VLENB-1:0] ld_rot_2x = {ld_bmask, ld_bmask} >> ld_rot;
+  wire    [  VLENB-1:0] ld_lo_sel = ~({VLENB{1'b1}} >> ld_rot);
+  wire    [  VLENB-1:0] ld_hi_be = ld_rot_2x[VLENB-1:0] & ~ld_lo_sel;
+  wire    [  VLENB-1:0] ld_lo_be = ld_rot_2x[VLENB-1:0] & ld_lo_sel;
+
+  // Marked bytes of the VRF write
+  reg     [  VLENB-1:0] vrfw_mark;
+  integer               b;
+  always @* begin
+    for (b = 0; b < VLENB; b = b + 1) begin
+      vrfw_mark[b] = m_vrfw_be[b] && (m_vrfw_data[8*b+:8] == MARK);
+    end
+  end
+
+  // Per-pass shadow
+  reg  [NUM_TAGS-1:0] end_reg;
+  reg  [NUM_TAGS-1:0] gen_reg;
+  reg  [   CNT_W-1:0] lines_reg                                                [0:NUM_TAGS-1];
+  reg  [   CNT_W-1:0] due_reg                                                  [0:NUM_TAGS-1];
+  reg  [  WAIT_W-1:0] wait_reg                                                 [0:NUM_TAGS-1];
+  reg  [   OFF_W-1:0] rot_reg                                                  [0:NUM_TAGS-1];
+  reg  [NUM_TAGS-1:0] rot_set_reg;
+  reg  [  USED_W-1:0] used_reg                                                 [0:NUM_TAGS-1];
+
+  // Per-ID shadow
+  reg  [NUM_RIDS-1:0] id_alloc_reg;
+  reg  [NUM_RIDS-1:0] id_out_reg;
+  reg  [NUM_RIDS-1:0] id_got_reg;
+  reg  [NUM_RIDS-1:0] id_dead_reg;
+  reg  [     T_W-1:0] id_tag_reg                                               [0:NUM_RIDS-1];
+  reg  [ TIMER_W-1:0] id_timer_reg                                             [0:NUM_RIDS-1];
+  reg  [     RID_W:0] alloc_cnt_reg;
+
+  // AR as seen last cycle
+  reg                 ar_hold_reg;
+  reg  [AXI_ID_W-1:0] ar_id_reg;
+  reg  [    PA_W-1:0] ar_addr_reg;
+  reg  [        12:0] ar_fmt_reg;
+
+  // Watched line
+  reg                 wl_picked_reg;
+  reg                 wl_dead_reg;
+  reg                 wl_done_reg;
+  reg                 wl_ar_reg;
+  reg                 wl_err_reg;
+  reg  [     T_W-1:0] wl_tag_reg;
+  reg  [   RID_W-1:0] wl_id_reg;
+  reg  [  PREG_W-1:0] wl_reg_reg;
+  reg  [   VLENB-1:0] wl_hi_reg;
+  reg  [   VLENB-1:0] wl_lo_reg;
+  reg  [   VLENB-1:0] wl_wr_hi_reg;
+  reg  [   VLENB-1:0] wl_wr_lo_reg;
+
+  // Watched fill
+  reg                 wf_picked_reg;
+  reg                 wf_dead_reg;
+  reg                 wf_done_reg;
+  reg                 wf_written_reg;
+  reg  [     T_W-1:0] wf_tag_reg;
+  reg  [   VLENB-1:0] wf_be_reg;
+
+  wire                ar_new = m_axi_arvalid && !ar_hold_reg;
+  wire                wl_pick = ld_fire && ld_line[WATCH_BIT];
+  wire                wf_pick = fl_valid && fl_ready && fl_reg[FILL_WATCH_BIT];
+  wire                wl_kill_now = kill_valid && kill_mask[wl_tag_reg];
+  wire                wf_kill_now = kill_valid && kill_mask[wf_tag_reg];
+  wire                wl_live = wl_picked_reg && !wl_dead_reg && !wl_done_reg;
+  wire                wf_live = wf_picked_reg && !wf_dead_reg && !wf_done_reg;
+  wire                wl_beat = beat && wl_ar_reg && (r_idx == wl_id_reg);
+
+  // Beat data is the mark on the watched line and zero elsewhere; wb never
+  // looks at data values
+  assign m_axi_rdata = wl_beat ? {VLENB{MARK}} : {VLEN{1'b0}};
+
+  integer t;
+  integer i;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      end_reg        <= {NUM_TAGS{1'b0}};
+      gen_reg        <= {NUM_TAGS{1'b0}};
+      rot_set_reg    <= {NUM_TAGS{1'b0}};
+      id_alloc_reg   <= {NUM_RIDS{1'b0}};
+      id_out_reg     <= {NUM_RIDS{1'b0}};
+      id_got_reg     <= {NUM_RIDS{1'b0}};
+      id_dead_reg    <= {NUM_RIDS{1'b0}};
+      alloc_cnt_reg  <= {(RID_W + 1) {1'b0}};
+      ar_hold_reg    <= 1'b0;
+      wl_picked_reg  <= 1'b0;
+      wl_dead_reg    <= 1'b0;
+      wl_done_reg    <= 1'b0;
+      wl_ar_reg      <= 1'b0;
+      wl_err_reg     <= 1'b0;
+      wl_wr_hi_reg   <= {VLENB{1'b0}};
+      wl_wr_lo_reg   <= {VLENB{1'b0}};
+      wf_picked_reg  <= 1'b0;
+      wf_dead_reg    <= 1'b0;
+      wf_done_reg    <= 1'b0;
+      wf_written_reg <= 1'b0;
+      for (t = 0; t < NUM_TAGS; t = t + 1) begin
+        lines_reg[t] <= {CNT_W{1'b0}};
+        due_reg[t]   <= {CNT_W{1'b0}};
+        wait_reg[t]  <= {WAIT_W{1'b0}};
+        used_reg[t]  <= {USED_W{1'b0}};
+      end
+      for (i = 0; i < NUM_RIDS; i = i + 1) begin
+        id_timer_reg[i] <= {TIMER_W{1'b0}};
+      end
+    end else begin
+      // AR history
+      ar_hold_reg <= m_axi_arvalid && !m_axi_arready;
+      ar_id_reg <= m_axi_arid;
+      ar_addr_reg <= m_axi_araddr;
+      ar_fmt_reg <= {m_axi_arlen, m_axi_arsize, m_axi_arburst};
+
+      // ID allocation count
+      alloc_cnt_reg <= alloc_cnt_reg + {{RID_W{1'b0}}, ar_new} - {{RID_W{1'b0}}, rid_free_valid};
+
+      // Per-ID state
+      for (i = 0; i < NUM_RIDS; i = i + 1) begin
+        if (id_out_reg[i]) id_timer_reg[i] <= id_timer_reg[i] + 1'b1;
+        if (kill_valid && kill_mask[id_tag_reg[i]] && id_alloc_reg[i]) id_dead_reg[i] <= 1'b1;
+        if (ar_new && ar_idx == i) begin
+          id_alloc_reg[i] <= 1'b1;
+          id_tag_reg[i]   <= ar_t;
+          id_dead_reg[i]  <= (ar_gen != gen_reg[ar_t]) || (kill_valid && kill_mask[ar_t]);
+        end
+        if (ar_fire && ar_idx == i) begin
+          id_out_reg[i]   <= 1'b1;
+          id_timer_reg[i] <= {TIMER_W{1'b0}};
+        end
+        if (beat && r_idx == i) begin
+          id_out_reg[i] <= 1'b0;
+          id_got_reg[i] <= 1'b1;
+        end
+        if (rid_free_valid && rid_free_id == i) begin
+          id_alloc_reg[i] <= 1'b0;
+          id_got_reg[i]   <= 1'b0;
+          id_dead_reg[i]  <= 1'b0;
+        end
+      end
+
+      // Per-pass state
+      for (t = 0; t < NUM_TAGS; t = t + 1) begin
+        if (ld_fire && ld_t == t) begin
+          lines_reg[t] <= lines_reg[t] + 1'b1;
+          rot_reg[t] <= ld_rot;
+          rot_set_reg[t] <= 1'b1;
+          used_reg[t] <= used_reg[t] | ({{(USED_W - 1) {1'b0}}, 1'b1} << ld_reg[3:0]);
+        end
+        if (rid_free_valid && !id_dead_reg[rid_free_id] && id_tag_reg[rid_free_id] == t) begin
+          lines_reg[t] <= lines_reg[t] - 1'b1 + {{(CNT_W - 1) {1'b0}}, (ld_fire && ld_t == t)};
+        end
+        due_reg[t] <= due_reg[t] + {{(CNT_W - 1) {1'b0}}, (ld_fire && ld_t == t)} -
+            {{(CNT_W - 1) {1'b0}}, (beat && !id_dead_reg[r_idx] && id_tag_reg[r_idx] == t)};
+        if (wbe_end_valid && end_t == t) end_reg[t] <= 1'b1;
+        if (end_reg[t] && due_reg[t] == {CNT_W{1'b0}}) begin
+          if (wait_reg[t] != {WAIT_W{1'b1}}) wait_reg[t] <= wait_reg[t] + 1'b1;
+        end
+        if ((taken && cpl_t == t) || (kill_valid && kill_mask[t])) begin
+          end_reg[t]     <= 1'b0;
+          gen_reg[t]     <= !gen_reg[t];
+          lines_reg[t]   <= {CNT_W{1'b0}};
+          due_reg[t]     <= {CNT_W{1'b0}};
+          wait_reg[t]    <= {WAIT_W{1'b0}};
+          rot_set_reg[t] <= 1'b0;
+          used_reg[t]    <= {USED_W{1'b0}};
+        end
+      end
+
+      // Watched line
+      if (m_vrfw_valid && wl_picked_reg) begin
+        if (m_vrfw_reg == wl_reg_reg) wl_wr_hi_reg <= wl_wr_hi_reg | vrfw_mark;
+        if (m_vrfw_reg == wl_reg_reg - 1'b1) wl_wr_lo_reg <= wl_wr_lo_reg | vrfw_mark;
+      end
+      if (wl_pick) begin
+        wl_picked_reg <= 1'b1;
+        wl_dead_reg   <= ld_killed;
+        wl_tag_reg    <= ld_t;
+        wl_reg_reg    <= ld_reg;
+        wl_hi_reg     <= ld_hi_be;
+        wl_lo_reg     <= ld_lo_be;
+        wl_wr_hi_reg  <= {VLENB{1'b0}};
+        wl_wr_lo_reg  <= {VLENB{1'b0}};
+      end
+      if (wl_live && wl_kill_now) wl_dead_reg <= 1'b1;
+      if (wl_live && taken && cpl_t == wl_tag_reg) wl_done_reg <= 1'b1;
+      if (ar_new && ar_watch) begin
+        wl_ar_reg <= 1'b1;
+        wl_id_reg <= ar_idx;
+      end
+      if (wl_beat) begin
+        wl_ar_reg  <= 1'b0;
+        wl_err_reg <= m_axi_rresp[1];
+      end
+
+      // Watched fill
+      if (wf_pick) begin
+        wf_picked_reg <= 1'b1;
+        wf_dead_reg   <= fl_killed;
+        wf_tag_reg    <= fl_t;
+        wf_be_reg     <= fl_bmask;
+      end
+      if (wf_live && wf_kill_now) wf_dead_reg <= 1'b1;
+      if (wf_live && taken && cpl_t == wf_tag_reg) wf_done_reg <= 1'b1;
+      if (m_vrfw_valid && m_vrfw_reg[FILL_WATCH_BIT]) wf_written_reg <= 1'b1;
+    end
+  end
+
+  // Environment
+  integer k;
+  always @* begin
+    if (rst_n) begin
+      // Load lines: handshake, tags, pass order, one watched line
+      if (ld_valid) begin
+        assume (ld_line[GEN_BIT] == gen_reg[ld_t]);
+        assume (!end_reg[ld_t]);
+        assume (ld_bmask != {VLENB{1'b0}});
+        assume (ld_reg_low != 4'd0);
+`ifdef CHECK_BYTES
+        // Lines of one pass share their rotation and never share a register
+        assume (!used_reg[ld_t][ld_reg[3:0]]);
+        assume (!rot_set_reg[ld_t] || ld_rot == rot_reg[ld_t]);
+`endif
+        if (ld_line[WATCH_BIT]) assume (!wl_picked_reg);
+      end
+
+      // Pass end, once per pass
+      if (wbe_end_valid) begin
+        assume (!end_reg[end_t]);
+      end
+
+      // Fills come before the pass end, one watched fill
+      if (fl_valid) begin
+        assume (!end_reg[fl_t]);
+        if (fl_reg[FILL_WATCH_BIT]) assume (!wf_picked_reg);
+      end
+
+      // R beats: one per accepted AR, single beat, watched data marked
+      if (m_axi_rvalid) begin
+        assume (m_axi_rid < NUM_RIDS);
+        assume (id_out_reg[r_idx]);
+        assume (m_axi_rlast);
+      end
+
+`ifdef CHECK_PROGRESS
+      // Progress: no kill or fill, AR and completion always taken, beats
+      // back within BEAT_LIMIT cycles
+      assume (!kill_valid);
+      assume (!fl_valid);
+      assume (m_axi_arready);
+      assume (cpl_ready);
+      for (k = 0; k < NUM_RIDS; k = k + 1) begin
+        if (id_out_reg[k] && id_timer_reg[k] >= BEAT_LIMIT - 1) begin
+          assume (m_axi_rvalid && r_idx == k);
+        end
+      end
+`endif
+    end else begin
+      assume (!ld_valid && !m_axi_rvalid && !fl_valid && !wbe_end_valid);
+    end
+  end
+
+  // Load line handshake: held until taken unless its tag is killed
+  reg ld_hold_reg = 1'b0;
+  reg [TAG_W+LINE_W+VLENB+`OJV_ELEM_W+PREG_W+OFF_W-1:0] ld_prev_reg;
+  reg [TAG_W-1:0] ld_prev_tag_reg;
+  always @(posedge clk) begin
+    ld_hold_reg     <= rst_n && ld_valid && !ld_ready && !ld_killed;
+    ld_prev_reg     <= {ld_tag, ld_line, ld_bmask, ld_elem, ld_reg, ld_rot};
+    ld_prev_tag_reg <= ld_tag;
+  end
+  always @* begin
+    if (rst_n && ld_hold_reg && !(kill_valid && kill_mask[ld_prev_tag_reg])) begin
+      assume (ld_valid && {ld_tag, ld_line, ld_bmask, ld_elem, ld_reg, ld_rot} == ld_prev_reg);
+    end
+  end
+
+  // Properties
+  always @* begin
+    if (rst_n) begin
+`ifdef CHECK_LIFE
+      // AR: known ID, not allocated, stable while waiting, one beat of format
+      if (ar_new) begin
+        assert (m_axi_arid < NUM_RIDS);
+        assert (!id_alloc_reg[ar_idx]);
+        assert (ar_gen == gen_reg[ar_t]);
+      end
+      if (ar_hold_reg) begin
+        assert (m_axi_arvalid);
+        assert (m_axi_arid == ar_id_reg && m_axi_araddr == ar_addr_reg);
+        assert ({m_axi_arlen, m_axi_arsize, m_axi_arburst} == ar_fmt_reg);
+      end
+      if (m_axi_arvalid) begin
+        assert (m_axi_arlen == 8'd0 && m_axi_arsize == OFF_W && m_axi_arburst == 2'b01);
+      end
+      assert (alloc_cnt_reg <= NUM_RIDS);
+      assert (m_axi_rready);
+
+      // Free: only an allocated ID whose beat is back
+      if (rid_free_valid) begin
+        assert (id_alloc_reg[rid_free_id]);
+        assert (id_got_reg[rid_free_id]);
+      end
+`endif
+
+`ifdef CHECK_KILL
+      // Nothing of a killed watched line or fill reaches the VRF
+      if (m_vrfw_valid && vrfw_mark != {VLENB{1'b0}}) begin
+        assert (wl_picked_reg && !wl_dead_reg && !wl_kill_now);
+      end
+      if (m_vrfw_valid && m_vrfw_reg[FILL_WATCH_BIT]) begin
+        assert (wf_picked_reg && !wf_dead_reg && !wf_kill_now);
+      end
+`endif
+
+`ifdef CHECK_CPL
+      // Completion: pass ended, every line consumed, once per pass
+      if (cpl_valid) begin
+        assert (cpl_tag < NUM_TAGS);
+        assert (end_reg[cpl_t]);
+        assert (lines_reg[cpl_t] == {CNT_W{1'b0}});
+      end
+
+      // Consumed lines never outnumber issued ones
+      if (rid_free_valid && !id_dead_reg[rid_free_id]) begin
+        assert (lines_reg[id_tag_reg[rid_free_id]] != {CNT_W{1'b0}});
+      end
+`endif
+
+`ifdef CHECK_BYTES
+      // Watched line and fill written in full before their completion
+      if (cpl_valid) begin
+        if (wl_live && wl_tag_reg == cpl_t && !wl_err_reg) begin
+          assert (!wl_ar_reg);
+          assert (wl_wr_hi_reg == wl_hi_reg && wl_wr_lo_reg == wl_lo_reg);
+        end
+        if (wf_live && wf_tag_reg == cpl_t) begin
+          assert (wf_written_reg);
+        end
+      end
+
+      // Watched bytes: right place, once, never after completion or an error
+      if (m_vrfw_valid && vrfw_mark != {VLENB{1'b0}}) begin
+        assert (wl_picked_reg && !wl_done_reg && !wl_err_reg);
+        if (m_vrfw_reg == wl_reg_reg) begin
+          assert ((vrfw_mark & ~wl_hi_reg) == {VLENB{1'b0}});
+          assert ((vrfw_mark & wl_wr_hi_reg) == {VLENB{1'b0}});
+        end else begin
+          assert (m_vrfw_reg == wl_reg_reg - 1'b1);
+          assert ((vrfw_mark & ~wl_lo_reg) == {VLENB{1'b0}});
+          assert ((vrfw_mark & wl_wr_lo_reg) == {VLENB{1'b0}});
+        end
+      end
+      if (m_vrfw_valid && m_vrfw_reg[FILL_WATCH_BIT]) begin
+        assert (!wf_done_reg && !wf_written_reg);
+        assert (m_vrfw_be == wf_be_reg && m_vrfw_data == {VLEN{1'b1}});
+      end
+`endif
+
+`ifdef CHECK_PROGRESS
+      // Completion within CPL_LIMIT cycles of pass end and last beat
+      for (k = 0; k < NUM_TAGS; k = k + 1) begin
+        assert (wait_reg[k] < CPL_LIMIT);
+      end
+`endif
+    end
+  end
+
+endmodule
