@@ -126,6 +126,9 @@ package ojv_ref_pkg;
   // Lines whose read beat the AXI model holds past the read watchdog limit
   int rd_timeout[longint unsigned];
 
+  // Lines whose B response the AXI model holds for the given number of cycles
+  int wr_hold[longint unsigned];
+
   // Store bytes committed and not yet written over AXI, oldest first
   pend_t pending[longint unsigned][$];
 

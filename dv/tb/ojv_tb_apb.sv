@@ -26,10 +26,14 @@ module ojv_tb_apb (
     pwdata = 0;
   end
 
-  // Setup phase in the first cycle, access phase until pready, then idle
+  // Setup phase in the first cycle, access phase until pready, then idle.
+  // The setup is driven at the falling edge because a transfer that follows
+  // another at once would otherwise assign psel twice in one time step, and
+  // this simulator can commit the end-of-transfer psel <= 0 last.
   task automatic access (input bit write, input logic [11:0] addr, input logic [31:0] wdata,
                          output logic [31:0] rdata, output bit slverr);
     int waited = 0;
+    @(negedge clk);
     psel <= 1;
     penable <= 0;
     pwrite <= write;
@@ -46,8 +50,6 @@ module ojv_tb_apb (
     slverr = pslverr;
     psel <= 0;
     penable <= 0;
-    // One idle cycle between transfers
-    @(posedge clk);
   endtask
 
   task automatic read(input logic [11:0] addr, output logic [31:0] data, output bit slverr);

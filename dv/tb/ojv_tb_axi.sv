@@ -78,6 +78,11 @@ module ojv_tb_axi (
   } aw_t;
 
   typedef struct {
+    longint unsigned line;
+    longint unsigned at;
+  } event_t;
+
+  typedef struct {
     bit [511:0] data;
     bit [63:0] strb;
     longint unsigned at;
@@ -93,6 +98,11 @@ module ojv_tb_axi (
   longint unsigned first_ar = 0, last_r = 0, first_aw = 0, last_b = 0;
   int ar_count = 0, r_count = 0, aw_count = 0, w_count = 0, b_count = 0;
   int reads_outstanding = 0, writes_outstanding = 0;
+
+  // AR and B handshakes by line, kept only while log_events is set
+  bit log_events = 0;
+  event_t ar_log[$];
+  event_t b_log[$];
 
   // Held request values while waiting for ready
   bit ar_waiting = 0, aw_waiting = 0, w_waiting = 0;
@@ -225,6 +235,7 @@ module ojv_tb_axi (
           for (int k = 0; k < 64; k++) if (w.strb[k]) data[k*8+:8] = w.data[k*8+:8];
           axi_mem[w.line] = data;
         end
+        if (log_events) b_log.push_back('{line: w.line, at: cycle});
         writes[bid].busy = 0;
         writes_outstanding--;
         b_count++;
@@ -249,6 +260,7 @@ module ojv_tb_axi (
         reads[arid].due  = cycle + latency(rd_min_latency, rd_max_latency) - 1;
         if (rd_timeout.exists(line)) reads[arid].due = cycle + longint'(rd_timeout[line]);
         if (trace) info($sformatf("AR id %0d addr %h due %0d", arid, araddr, reads[arid].due));
+        if (log_events) ar_log.push_back('{line: line, at: cycle});
         reads_outstanding++;
         if (ar_count == 0) first_ar = cycle;
         ar_count++;
@@ -296,6 +308,7 @@ module ojv_tb_axi (
         writes[aw.id].strb = w.strb;
         writes[aw.id].resp = wr_err.exists(line) ? wr_err[line] : 2'd0;
         writes[aw.id].due  = cycle + latency(wr_min_latency, wr_max_latency) - 1;
+        if (wr_hold.exists(line)) writes[aw.id].due = cycle + longint'(wr_hold[line]);
         writes_outstanding++;
       end
 

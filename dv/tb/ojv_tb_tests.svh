@@ -428,9 +428,14 @@ task automatic test_kill_inflight();
   redispatch_percent   = 100;
   check_kill_latency   = 1;
   for (int round = 0; round < 6; round++) begin
+    int waited = 0;
+    // LMUL 8, so that the loads rename whole blocks and run side by side
     for (int n = 0; n < 8; n++)
-    push(us_op(0, 64, 64, 8, 1, 1, 1, region_addr($urandom_range(REGION_PAGES * PAGE - 600))));
-    while (u_axi.reads_outstanding < 6) @(posedge clk);
+    push(us_op(0, 64, 64, 64, 1, 1, 1, region_addr($urandom_range(REGION_PAGES * PAGE - 600))));
+    while (u_axi.reads_outstanding < 6) begin
+      @(posedge clk);
+      if (++waited > 5000) fail("tb: fewer than 6 reads outstanding for 5000 cycles");
+    end
     repeat ($urandom_range(20)) @(posedge clk);
     kill_request_seq = rob[0].seq;
     while (kill_request_seq >= 0) @(posedge clk);
@@ -746,6 +751,264 @@ task automatic test_kill_last_beat();
   kill_request_at = 0;
 endtask
 
+// A killed load's TLB miss is still out when the fence is raised: the fence
+// waits for the reply, and a page remapped after it is translated again
+task automatic test_fence_after_killed_miss();
+  map_region(REGION_VA, REGION_PAGES);
+  quick_models();
+  redispatch_percent = 0;
+  for (int round = 0; round < 4; round++) begin
+    longint unsigned va = REGION_VA + longint'((5 + round) * PAGE) +
+        (longint'($urandom_range(PAGE - 600)) & ~64'h7);
+    longint unsigned vpn = va >> 12;
+    int requests_before, target;
+
+    // Miss, then kill while the reply is out
+    u_tlb.min_latency = 200;
+    u_tlb.max_latency = 200;
+    push(us_op(0, 64, 64, 8, 1, 0, 0, va));
+    while (u_tlb.requests.size() == 0) @(posedge clk);
+    repeat ($urandom_range(1, 30)) @(posedge clk);
+    if (u_tlb.requests.size() == 0 || rob.size() == 0)
+      fail("tb: the TLB reply or the completion came before the kill");
+    kill_request_seq = rob[0].seq;
+    while (kill_request_seq >= 0) @(posedge clk);
+
+    // Fence while the reply is still out; ready is checked every cycle
+    fence_ready_strict = 1;
+    target = fence_done + 1;
+    fence_request++;
+    while (fence_done < target) @(posedge clk);
+    fence_ready_strict = 0;
+    if (u_tlb.requests.size() != 0 || fence_accept_at < last_tlb_reply_at)
+      fail($sformatf(
+           "fence accepted at cycle %0d before the TLB reply of the killed load (cycle %0d)",
+           fence_accept_at,
+           last_tlb_reply_at
+           ));
+    info($sformatf(
+         "round %0d: TLB reply at cycle %0d, fence accepted at cycle %0d",
+         round,
+         last_tlb_reply_at,
+         fence_accept_at
+         ));
+
+    // Remap after the fence; the load must see the new frame
+    map_page(vpn, REGION_PPN + 64'h2000 + longint'(round));
+    u_tlb.min_latency = 2;
+    u_tlb.max_latency = 2;
+    requests_before = u_tlb.requests_total;
+    push(us_op(0, 64, 64, 8, 1, 0, 0, va));
+    drain();
+    if (u_tlb.requests_total == requests_before)
+      fail("no TLB request for the remapped page after the fence");
+  end
+endtask
+
+// A checked store keeps its physical pages: a remap without a fence between
+// completion and commit must not move its bytes, and it is not translated again
+task automatic test_store_remap_before_perform();
+  int eews[4] = '{8, 16, 32, 64};
+  map_region(REGION_VA, REGION_PAGES);
+  quick_models();
+  for (int round = 0; round < 8; round++) begin
+    int eew = eews[round%4];
+    bit evict = round % 2;
+    bit crossing = round >= 4;
+    longint unsigned page = REGION_VA + longint'((2 + (round % 4) * 3) * PAGE);
+    longint unsigned base;
+    longint unsigned vpns[$];
+    longint unsigned new_ppns[$];
+    longint unsigned done_at;
+    int aw_before, spins;
+    op_t st;
+
+    if (crossing) base = page + PAGE - 64'd8 * longint'($urandom_range(1, 15));
+    else base = page + (longint'($urandom_range(PAGE - 600)) & ~longint'(eew / 8 - 1));
+    st = mk_op(1, UMOP_NORMAL, eew, eew, 16, vlmax(eew, 16), 0, 1, 0, 0, base, 2 * $urandom_range(15));
+    vpns.push_back(base >> 12);
+    if (((base + longint'(st.vl * eew / 8) - 1) >> 12) != (base >> 12))
+      vpns.push_back((base >> 12) + 1);
+
+    wait_ops_done();
+    commit_hold = 1;
+    push(st);
+    while (!(rob.size() != 0 && rob[0].completed)) @(posedge clk);
+    if (rob[0].got.trap) fail("tb: the store to remap trapped");
+    done_at = now;
+    tlb_log.delete();
+    log_tlb = 1;
+
+    // Younger loads on other pages can push the store's pages out of the page cache
+    if (evict) begin
+      for (int n = 0; n < 10; n++)
+      push(us_op(0, 64, 64, 8, 1, 0, 0, REGION_VA + longint'((14 + n) * PAGE) + 64'd256));
+      spins = 0;
+      while ((program_ops.size() != 0 || rob[rob.size()-1].completed == 0) && spins < 4000) begin
+        @(posedge clk);
+        spins++;
+      end
+      if (spins >= 4000) info("younger loads did not all complete before the store's commit");
+    end
+
+    // Remap without a fence, then commit
+    foreach (vpns[j]) begin
+      new_ppns.push_back(REGION_PPN + 64'h3000 + longint'(round * 2 + j));
+      map_page(vpns[j], new_ppns[j]);
+    end
+    aw_before = u_axi.aw_count;
+    commit_hold = 0;
+    drain();
+    log_tlb = 0;
+
+    foreach (tlb_log[n])
+    foreach (vpns[j])
+    if (tlb_log[n].vpn == vpns[j])
+      fail($sformatf(
+           "TLB request for page %h of a checked store at cycle %0d (completed at %0d)",
+           vpns[j],
+           tlb_log[n].at,
+           done_at
+           ));
+    if (u_axi.aw_count == aw_before) fail("the committed store sent no write");
+    info($sformatf(
+         "round %0d: store to pages %p completed at cycle %0d, %0d writes, %0d TLB requests after it",
+         round,
+         vpns,
+         done_at,
+         u_axi.aw_count - aw_before,
+         tlb_log.size()
+         ));
+    foreach (new_ppns[j])
+    for (int l = 0; l < 64; l++)
+    if (axi_mem.exists((new_ppns[j] << 6) + longint'(l)))
+      fail($sformatf("write to line %h of the new frame", ((new_ppns[j] << 6) + longint'(l)) << 6));
+  end
+endtask
+
+// A store trapped at element 1 performs element 0 on line L; a younger load of L
+// (directly or through an alias page) waits for that write's B and sees its data
+task automatic test_store_trap_partial_load(bit alias_pages);
+  int eews[4] = '{8, 16, 32, 64};
+  longint unsigned page_a = REGION_VA + 4 * PAGE;
+  longint unsigned page_b = page_a + PAGE;
+  longint unsigned page_alias = REGION_VA + 30 * PAGE;
+  map_region(REGION_VA, REGION_PAGES);
+  map_page(page_b >> 12, 0, 0, 0, 0, 0);
+  map_page(page_alias >> 12, region_ppn(page_a >> 12));
+  quick_models();
+  redispatch_percent = 100;
+  for (int round = 0; round < 8; round++) begin
+    int eew = eews[round%4];
+    int ebytes = eew / 8;
+    longint unsigned st_base = page_b - longint'(ebytes);
+    longint unsigned ld_base = (alias_pages ? page_alias : page_a) + PAGE - 64;
+    longint unsigned pa, line;
+    longint unsigned b_at = 0;
+    longint unsigned first_ar = 0;
+    int ars = 0;
+    op_t st, ld;
+
+    void'(translate(st_base, 1, pa));
+    line = pa >> 6;
+    wait_ops_done();
+    drain();
+    wr_hold.delete();
+    wr_hold[line] = 50;
+    u_axi.ar_log.delete();
+    u_axi.b_log.delete();
+    u_axi.log_events = 1;
+
+    st = mk_op(1, UMOP_NORMAL, eew, eew, 8, vlmax(eew, 8), 0, 1, 0, 0, st_base, 2 * $urandom_range(3));
+    ld = mk_op(0, UMOP_NORMAL, 64, 64, 8, 8, 0, 1, 0, 0, ld_base, 8 + $urandom_range(7));
+    // The second half straddles into the faulting page, so the load traps as well
+    if (round >= 4) ld.base = ld_base + 64'd64 - 64'd8 * longint'($urandom_range(1, 7));
+    push(st);
+    push(ld, -1, round % 2);
+    drain();
+    u_axi.log_events = 0;
+
+    foreach (u_axi.b_log[n])
+    if (u_axi.b_log[n].line == line && b_at == 0) b_at = u_axi.b_log[n].at;
+    if (b_at == 0) fail($sformatf("no B for line %h, which holds element 0 of the store", line << 6));
+    foreach (u_axi.ar_log[n]) begin
+      if (u_axi.ar_log[n].line != line) continue;
+      ars++;
+      if (first_ar == 0) first_ar = u_axi.ar_log[n].at;
+      if (u_axi.ar_log[n].at < b_at)
+        fail($sformatf(
+             "AR for line %h at cycle %0d, before the B of the store's write at cycle %0d",
+             line << 6,
+             u_axi.ar_log[n].at,
+             b_at
+             ));
+    end
+    if (ars == 0) fail($sformatf("no AR for line %h from the load", line << 6));
+    info($sformatf(
+         "round %0d: B of line %h at cycle %0d, %0d ARs of it, the first at cycle %0d",
+         round,
+         line << 6,
+         b_at,
+         ars,
+         first_ar
+         ));
+  end
+  wr_hold.delete();
+endtask
+
+// Watchdog timeout on line 0 and a page fault on a later page: the access
+// fault on line 0 wins, line 0 is never written and its late beat is dropped
+task automatic test_late_fault_after_timeout();
+  int eews[4] = '{8, 16, 32, 64};
+  longint unsigned page_a = REGION_VA + 6 * PAGE;
+  longint unsigned page_b = page_a + PAGE;
+  bit slverr;
+  map_region(REGION_VA, REGION_PAGES);
+  map_page(page_b >> 12, 0, 0, 0, 0, 0);
+  quick_models();
+  redispatch_percent = 100;
+  u_apb.write(12'h008, 32'd100, slverr);
+  for (int round = 0; round < 4; round++) begin
+    int eew = eews[round];
+    int ebytes = eew / 8;
+    longint unsigned base = page_b - 64'd256;
+    longint unsigned pa, line0;
+    op_t op = mk_op(0, UMOP_NORMAL, eew, eew, 64, vlmax(eew, 64), 0, round < 2, 1, 1, base, 8);
+    entry_t e;
+
+    void'(translate(base, 0, pa));
+    line0 = pa >> 6;
+    wait_ops_done();
+    if (!op.vm) begin
+      vreg_t mask = random_vreg();
+      mask[0] = 1;
+      set_arch(0, mask);
+    end
+    rd_timeout.delete();
+    rd_timeout[line0] = 400;
+    push(op);
+    while (!(rob.size() != 0 && rob[0].completed)) @(posedge clk);
+    e = rob[0];
+
+    // No byte of an element on line 0 may have been written
+    for (int i = 0; i < 64 / ebytes; i++) begin
+      int r = e.op.vd + (i * ebytes) / 64;
+      for (int b = 0; b < ebytes; b++)
+      if (written[r][(i*ebytes+b)%64])
+        fail($sformatf(
+             "VRF write of element %0d (p%0d byte %0d) from the timed-out line %h",
+             i,
+             r,
+             (i * ebytes + b) % 64,
+             line0 << 6
+             ));
+    end
+    drain();
+  end
+  rd_timeout.delete();
+  u_apb.write(12'h008, 32'h1000, slverr);
+endtask
+
 // Each test task has one call site, because Verilator inlines tasks at every call
 task automatic run_test(string name);
   int which = -1;
@@ -778,6 +1041,11 @@ task automatic run_test(string name);
     "read_timeout": which = 20;
     "store_nothing": which = 21;
     "kill_last_beat": which = 22;
+    "fence_after_killed_miss": which = 23;
+    "store_remap_before_perform": which = 24;
+    "store_trap_partial_load": {which, arg0} = {32'd25, 32'd0};
+    "store_trap_partial_load_alias": {which, arg0} = {32'd25, 32'd1};
+    "late_fault_after_timeout": which = 26;
     "random": {which, arg0, arg1, arg2, arg3} = {32'd17, 32'd2000, 32'd0, 32'd0, 32'd1};
     "random_faults": {which, arg0, arg1, arg2, arg3} = {32'd17, 32'd2000, 32'd1, 32'd0, 32'd1};
     "random_kills": {which, arg0, arg1, arg2, arg3} = {32'd17, 32'd2000, 32'd1, 32'd1, 32'd1};
@@ -813,6 +1081,10 @@ task automatic run_test(string name);
     20: test_read_timeout();
     21: test_store_nothing();
     22: test_kill_last_beat();
+    23: test_fence_after_killed_miss();
+    24: test_store_remap_before_perform();
+    25: test_store_trap_partial_load(arg0);
+    26: test_late_fault_after_timeout();
     default: test_perf(arg0, arg1);
   endcase
   drain();

@@ -243,6 +243,7 @@ module ojv_tb_top;
   int redispatch_percent = 50;
   bit check_kill_latency = 0;
   bit trace_ops = 0;
+  bit commit_hold = 0;
 
   // ---------------------------------------------------------------------------
   // State
@@ -310,6 +311,24 @@ module ojv_tb_top;
   int fence_request = 0;
   int fence_done = 0;
   event reset_exit_ev;
+
+  // Port-level view of requests without a response, and TLB requests by page
+  typedef struct {
+    longint unsigned vpn;
+    longint unsigned at;
+  } tlb_event_t;
+
+  int port_tlb_out = 0;
+  int port_rd_out = 0;
+  int port_wr_out = 0;
+  bit fence_ready_strict = 0;
+  bit log_tlb = 0;
+  tlb_event_t tlb_log[$];
+  longint unsigned last_tlb_reply_at = 0;
+  longint unsigned fence_accept_at = 0;
+
+  // Page-table entries a store saw at its check, by sequence number
+  pte_t check_pte[int][longint unsigned];
 
   // ---------------------------------------------------------------------------
   // Helpers
@@ -568,9 +587,50 @@ module ojv_tb_top;
     completions++;
     last_progress = now;
     drop_ownership(idx);
+    if (rob[idx].op.store) snapshot_store_pages(idx);
     if (rob[idx].renamed)
       for (int r = 0; r < rob[idx].d.group_regs; r++) reg_ready_at[rob[idx].op.vd+r] = now + 1;
     release_sources(idx, "completion");
+  endfunction
+
+  // A store keeps the pages of its check until it performs, so the model
+  // applies it through the page table as it was at completion
+  function automatic void snapshot_store_pages(int idx);
+    entry_t e = rob[idx];
+    vreg_t index_regs[8];
+    pte_t pages[longint unsigned];
+    if (e.op.raw || !e.d.legal || e.d.noop) return;
+    for (int r = 0; r < 8; r++) index_regs[r] = (e.op.vs2 + r < NUM_PREGS) ? vrf[e.op.vs2+r] : '0;
+    for (int i = e.op.vstart; i < e.d.evl; i++) begin
+      for (int f = 0; f < e.d.nfields; f++) begin
+        longint unsigned va = elem_va(e.op, e.d, index_regs, i, f);
+        longint unsigned vpns[2] = '{va >> 12, (va + longint'(e.d.ebytes) - 1) >> 12};
+        foreach (vpns[j]) begin
+          pte_t pte = '0;
+          if (page_table.exists(vpns[j])) pte = page_table[vpns[j]];
+          pages[vpns[j]] = pte;
+        end
+      end
+    end
+    check_pte[e.seq] = pages;
+  endfunction
+
+  function automatic void apply_checked_store(entry_t e, vreg_t mask, vreg_t idx[8],
+                                              vreg_t data[8]);
+    pte_t pages[longint unsigned];
+    pte_t saved[longint unsigned];
+    if (check_pte.exists(e.seq)) pages = check_pte[e.seq];
+    foreach (pages[vpn]) begin
+      if (page_table.exists(vpn)) saved[vpn] = page_table[vpn];
+      page_table[vpn] = pages[vpn];
+    end
+    apply_store(e.op, e.d, e.expected.trap ? e.expected.vstart : e.d.evl, mask, idx, data, $time,
+                e.seq);
+    foreach (pages[vpn]) begin
+      if (saved.exists(vpn)) page_table[vpn] = saved[vpn];
+      else page_table.delete(vpn);
+    end
+    check_pte.delete(e.seq);
   endfunction
 
   function automatic void gather_arch(int first, int count, output vreg_t regs[8]);
@@ -613,8 +673,7 @@ module ojv_tb_top;
       block_release(e.old_block, $sformatf("old group of committed tag %0d", e.tag));
     end else if (e.op.store && !e.op.raw) begin
       gather_arch(e.op.avd, e.d.group_regs, data);
-      apply_store(e.op, e.d, e.expected.trap ? e.expected.vstart : e.d.evl, mask, idx, data, $time,
-                  e.seq);
+      apply_checked_store(e, mask, idx, data);
     end
     tag_free.push_front(e.tag);
     void'(rob.pop_front());
@@ -631,6 +690,7 @@ module ojv_tb_top;
     end
     if (!e.completed) release_sources(idx, "kill");
     drop_ownership(idx);
+    check_pte.delete(e.seq);
     tag_free.push_front(e.tag);
   endfunction
 
@@ -799,6 +859,7 @@ module ojv_tb_top;
     if (rob.size() != 0 && rob[0].accepted && rob[0].completed && now >= rob[0].commit_at) begin
       if (!(rob[0].got.trap && rob.size() > 1)) commit_now = 1;
     end
+    if (commit_hold) commit_now = 0;
 
     // Kill after a trap, on request, or at random
     trap_idx = oldest_trap();
@@ -909,6 +970,59 @@ module ojv_tb_top;
       fail($sformatf("reset: %s high while rst_n is low (reset cycle %0d)", high, reset_edges));
   endfunction
 
+  // Core contract around a kill, on the testbench's own stimulus
+  function automatic void check_core_contract();
+    int k, c;
+    if (!s_kill_valid) return;
+    k = rob_find_tag(s_kill_tag);
+    if (k < 0) return;
+    if (s_commit_valid) begin
+      c = rob_find_tag(s_commit_tag);
+      assert (c < 0 || c < k)
+      else
+        fail($sformatf(
+             "core: commit of tag %0d in the cycle a kill of tag %0d removes it", s_commit_tag,
+             s_kill_tag));
+    end
+    if (s_disp_valid)
+      for (int j = k; j < rob.size(); j++)
+      assert (!(rob[j].accepted && rob[j].tag == s_disp_tag))
+      else fail($sformatf("core: killed tag %0d dispatched again in the kill cycle", s_disp_tag));
+  endfunction
+
+  // Fence only when no TLB, read or write request is without its response
+  function automatic void port_monitor();
+    int tlb_left = port_tlb_out - int'(s_tlb_valid);
+    int rd_left = port_rd_out - int'(m_axi_rvalid && m_axi_rready);
+    int wr_left = port_wr_out - int'(m_axi_bvalid && m_axi_bready);
+    bit tlb_busy = tlb_left > 0 || m_tlb_valid;
+    if (fence_ready_strict && s_fence_ready && tlb_busy)
+      fail($sformatf(
+           "fence: s_fence_ready high with %0d TLB requests without a reply (request now %0d)",
+           tlb_left,
+           m_tlb_valid
+           ));
+    if (s_fence_valid && s_fence_ready) begin
+      fence_accept_at = now;
+      if (tlb_busy || rd_left > 0 || m_axi_arvalid || wr_left > 0 || m_axi_awvalid || m_axi_wvalid)
+        fail($sformatf(
+             "fence: accepted with TLB %0d, reads %0d, writes %0d outstanding (tlb %0d ar %0d aw %0d w %0d valid)",
+             tlb_left,
+             rd_left,
+             wr_left,
+             m_tlb_valid,
+             m_axi_arvalid,
+             m_axi_awvalid,
+             m_axi_wvalid
+             ));
+    end
+    if (s_tlb_valid) last_tlb_reply_at = now;
+    if (m_tlb_valid && log_tlb) tlb_log.push_back('{vpn: m_tlb_vpn, at: now});
+    port_tlb_out = tlb_left + int'(m_tlb_valid);
+    port_rd_out = rd_left + int'(m_axi_arvalid && m_axi_arready);
+    port_wr_out = wr_left + int'(m_axi_awvalid && m_axi_awready);
+  endfunction
+
   always @(posedge clk) begin
     now++;
     vrf_read_ports();
@@ -918,6 +1032,9 @@ module ojv_tb_top;
       rst_n <= 0;
     end
     if (!rst_n) begin
+      port_tlb_out = 0;
+      port_rd_out  = 0;
+      port_wr_out  = 0;
       reset_edges++;
       if (check_reset_ports && (reset_edges > 1 || strict_reset_outputs)) check_reset_outputs();
       core_reset();
@@ -942,6 +1059,8 @@ module ojv_tb_top;
     end else if (in_reset_seq) begin
       core_reset();
     end else begin
+      check_core_contract();
+      port_monitor();
       vrf_write_port();
       handle_accept();
       handle_completion();
