@@ -12,12 +12,12 @@ YOSYS ?= yosys
 
 UNIT_TESTS := agu rtrk st
 
-.PHONY: all ci lint elab test test-unit test-top model mutants clean
+.PHONY: all ci lint elab test test-unit test-top mutants clean
 
 all: lint elab test
 
 # What CI runs
-ci: lint elab test formal
+ci: lint elab test formal coverage
 
 # Verilator -Wall and slang on both shipped builds: simulation RAMs and
 # register-file macros
@@ -44,6 +44,8 @@ test-top:
 
 -include model/model.mk
 -include formal/formal.mk
+-include dv/coverage.mk
+-include dv/mutants/mutants.mk
 
 clean:
 	rm -rf $(BUILD)

@@ -8,7 +8,7 @@ from pathlib import Path
 UNITS = ["disp", "ord", "agu", "xlat", "rtrk", "wb", "st", "regs"]
 TOTAL = 30
 TABLE = Path("dv/mutants/table.tsv")
-HEADER = "id\tunit\tfile\tline\tclass\told\tnew\ttest"
+HEADER = "id\tunit\tfile\tline\tclass\told\tnew\ttest\twaiver"
 
 # Fixed operator list; a drawn line takes the first one that applies
 OPERATORS = [
@@ -53,8 +53,8 @@ def candidates(unit):
 
 
 def shuf(items, seed):
-    Path("build").mkdir(exist_ok=True)
-    seed_file = Path("build/mutant_seed")
+    Path("build/mutants").mkdir(parents=True, exist_ok=True)
+    seed_file = Path("build/mutants/seed")
     seed_file.write_bytes((seed + "\n").encode() * 4096)
     text = "\n".join(str(i) for i in range(len(items))) + "\n"
     out = subprocess.run(["shuf", f"--random-source={seed_file}"], input=text, capture_output=True, text=True, check=True).stdout
@@ -62,7 +62,7 @@ def shuf(items, seed):
 
 
 def default_test(unit):
-    return f"unit:{unit}" if unit in ("agu", "rtrk", "st") else "top:random_mix 1"
+    return f"unit:{unit}" if unit in ("agu", "rtrk", "st") else "top:random 1"
 
 
 def main():
@@ -71,9 +71,11 @@ def main():
         sys.exit("table.tsv exists; the lines are drawn once (use --add N for more rows)")
     rows = TABLE.read_text().splitlines() if TABLE.exists() else [HEADER]
     taken = {(r.split("\t")[2], r.split("\t")[3]) for r in rows[1:]}
+    # Rows that left the table keep their numbers
+    number = max([int(r.split("\t")[0][1:]) for r in rows[1:]], default=0)
     pool = {u: [c for c in candidates(u) if (c[1], str(c[2])) not in taken] for u in UNITS}
     if add:
-        picks = shuf([c for u in UNITS for c in pool[u]], f"oujda-vlsu-add-{len(rows)}")[:add]
+        picks = shuf([c for u in UNITS for c in pool[u]], f"oujda-vlsu-add-{number}")[:add]
     else:
         picks = []
         for index, unit in enumerate(UNITS):
@@ -82,8 +84,9 @@ def main():
             control = [c for c in drawn if c[3] == "control"][: (want + 1) // 2 if index % 2 == 0 else want // 2]
             data = [c for c in drawn if c[3] == "data"][: want - len(control)]
             picks += control + data
-    for unit, path, number, kind, old, new in picks:
-        rows.append(f"M{len(rows):02d}\t{unit}\t{path}\t{number}\t{kind}\t{old}\t{new}\t{default_test(unit)}")
+    for unit, path, line, kind, old, new in picks:
+        number += 1
+        rows.append(f"M{number:02d}\t{unit}\t{path}\t{line}\t{kind}\t{old}\t{new}\t{default_test(unit)}\t")
     TABLE.write_text("\n".join(rows) + "\n")
 
 

@@ -1,0 +1,309 @@
+Mutant runs
+===========
+
+We check the tests themselves by planting one-line faults in the RTL and running the test that should catch each one. The faults are deliberate test bugs. Each is applied to a copy of ``rtl/`` under ``build/mutants/<id>/`` and never to the product, and no switch in the RTL selects them.
+
+Drawing the table
+-----------------
+
+``dv/mutants/draw.py`` drew 30 lines once, with ``shuf`` reading a fixed random source, spread over the eight units (four each for ``disp``, ``ord``, ``agu``, ``xlat``, ``rtrk`` and ``wb``, three each for ``st`` and ``regs``). Half of them are control lines (a line that names a condition, a handshake, a state, a count, a pointer, a kill or a commit), half are data lines. Comments, declarations, port connections and bare ``begin``/``end`` lines are never drawn. A drawn line takes the first operator of this fixed list that applies to it, and only its first occurrence is changed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Old
+     - New
+   * - ``==``, ``!=``
+     - ``!=``, ``==``
+   * - ``&&``, ``||``
+     - ``||``, ``&&``
+   * - ``&``, ``|``
+     - ``|``, ``&``
+   * - ``+``, ``-``
+     - ``-``, ``+``
+   * - ``<``, ``>``
+     - ``>=``, ``<=``
+   * - ``1'b1``, ``1'b0``
+     - ``1'b0``, ``1'b1``
+   * - ``~``, ``!``
+     - removed
+
+Running the script again on the RTL of the commit that added the table gives the same 30 lines and changes. The test of each row was assigned by hand afterwards. ``draw.py --add N`` appends rows with new numbers and never redraws the existing ones.
+
+A row leaves the table only when its mutant does not build or its line is gone. A commit that moves a drawn line must also update the row's line number, because ``run.sh`` looks for the old text on exactly that line.
+
+Running a row
+-------------
+
+``make mutants`` runs ``dv/mutants/run.sh`` for the rows of every unit in ``dv/mutants/units.txt``, which lists the units whose own tests pass. For each row the script copies ``rtl/``, checks that the old text is on the named line and replaces it, runs ``slang`` on the copy, then builds the row's test from the copy with the same Verilator command as ``dv/unit/run_unit.sh`` or ``dv/run_tests.sh``, with bound checkers and assertions on. We build at ``-O0`` because compile time dominates and every run is short. Three rows run in parallel by default (``MUTANT_JOBS``), and the wall-clock limit of one test run is 120 s (``MUTANT_TIMEOUT``).
+
+Before trusting a kill, the script also builds the unmodified RTL once per testbench and runs every named test on it. A row whose test fails without the mutant is reported as unchecked.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Meaning
+     - Counts as
+   * - ``KILLED``
+     - the test printed ``FAIL``, an assertion fired, or the testbench cycle watchdog fired
+     - passed
+   * - ``EQUIVALENT``
+     - the test passed and ``dv/mutants/eqy/<id>.eqy`` proves the mutant equivalent
+     - passed
+   * - ``WAIVED``
+     - the test passed and the table gives a reason
+     - passed
+   * - ``SURVIVED``
+     - the test passed
+     - failed
+   * - ``NOT-A-KILL``
+     - the copy did not build, the line is gone, the run hit the wall-clock limit, or it ended without a verdict
+     - failed
+   * - ``UNCHECKED``
+     - the named test fails on the unmodified RTL
+     - failed
+
+The last line is ``N passed, M failed``, and the target fails on any failed row.
+
+Results
+-------
+
+The table below gives one full ``make mutants`` run with the units ``disp``, ``ord``, ``agu``, ``xlat``, ``rtrk``, ``wb`` and ``st`` listed. The three ``regs`` rows are not run yet, because the ``bresp_error`` test that ``M29`` names fails on the unmodified RTL. Every named test passed on the unmodified RTL in the same run. ``M12`` survived that run, and a later run of the ``agu`` rows with its proof in place reported it equivalent.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Unit
+     - Line
+     - Class
+     - Test
+     - Result
+     - Caught by
+   * - M01
+     - disp
+     - ``ojv_disp.v:449``
+     - control
+     - ``top:us_load 1``
+     - killed
+     - assertion at ``ojv_disp_chk.sv:89``
+   * - M02
+     - disp
+     - ``ojv_disp.v:448``
+     - control
+     - ``top:us_load 1``
+     - killed
+     - assertion at ``ojv_disp_chk.sv:308``
+   * - M03
+     - disp
+     - ``ojv_disp.v:310``
+     - data
+     - ``top:whole_reg 1``
+     - killed
+     - assertion at ``ojv_disp_chk.sv:164``
+   * - M05
+     - ord
+     - ``ojv_ord.v:654``
+     - control
+     - ``top:us_store 1``
+     - killed
+     - cycle watchdog
+   * - M06
+     - ord
+     - ``ojv_ord.v:671``
+     - control
+     - ``top:us_store 1``
+     - killed
+     - assertion ``a_chk_rsp_pending``
+   * - M07
+     - ord
+     - ``ojv_ord.v:467``
+     - data
+     - ``top:store_load 1``
+     - killed
+     - testbench compare
+   * - M08
+     - ord
+     - ``ojv_ord.v:681``
+     - data
+     - ``top:alias 1``
+     - waived
+     - 
+   * - M09
+     - agu
+     - ``ojv_agu_walk.v:379``
+     - control
+     - ``unit:agu``
+     - killed
+     - testbench compare
+   * - M10
+     - agu
+     - ``ojv_agu_walk.v:319``
+     - control
+     - ``unit:agu``
+     - killed
+     - cycle watchdog
+   * - M11
+     - agu
+     - ``ojv_agu_walk.v:360``
+     - data
+     - ``unit:agu``
+     - killed
+     - testbench compare
+   * - M12
+     - agu
+     - ``ojv_agu_walk.v:344``
+     - data
+     - ``unit:agu``
+     - equivalent
+     - eqy, ``M12.eqy``
+   * - M13
+     - xlat
+     - ``ojv_xlat.v:672``
+     - control
+     - ``top:us_load 1``
+     - killed
+     - assertion ``a_idle_drained``
+   * - M14
+     - xlat
+     - ``ojv_xlat.v:669``
+     - control
+     - ``top:us_load 1``
+     - killed
+     - assertion ``a_chk_rsp_pending``
+   * - M15
+     - xlat
+     - ``ojv_xlat.v:679``
+     - data
+     - ``top:us_store 1``
+     - waived
+     - 
+   * - M16
+     - xlat
+     - ``ojv_xlat.v:503``
+     - data
+     - ``top:us_store 1``
+     - killed
+     - assertion ``a_valid_in_reset``
+   * - M17
+     - rtrk
+     - ``ojv_rtrk.v:201``
+     - control
+     - ``unit:rtrk``
+     - killed
+     - cycle watchdog
+   * - M18
+     - rtrk
+     - ``ojv_rtrk.v:162``
+     - control
+     - ``unit:rtrk``
+     - killed
+     - testbench compare
+   * - M19
+     - rtrk
+     - ``ojv_rtrk.v:260``
+     - data
+     - ``unit:rtrk``
+     - killed
+     - testbench compare
+   * - M20
+     - rtrk
+     - ``ojv_rtrk.v:200``
+     - data
+     - ``unit:rtrk``
+     - killed
+     - cycle watchdog
+   * - M21
+     - wb
+     - ``ojv_wb.v:573``
+     - control
+     - ``top:random 1``
+     - killed
+     - assertion ``a_pend_ended``
+   * - M22
+     - wb
+     - ``ojv_wb.v:617``
+     - control
+     - ``top:random_kills 1``
+     - survived
+     - 
+   * - M23
+     - wb
+     - ``ojv_wb.v:579``
+     - data
+     - ``top:random 1``
+     - killed
+     - assertion ``a_queued_count``
+   * - M24
+     - wb
+     - ``ojv_wb.v:572``
+     - data
+     - ``top:random 1``
+     - killed
+     - cycle watchdog
+   * - M25
+     - st
+     - ``ojv_st_cap.v:507``
+     - control
+     - ``unit:st``
+     - killed
+     - testbench compare
+   * - M26
+     - st
+     - ``ojv_st_cap.v:487``
+     - control
+     - ``unit:st``
+     - killed
+     - assertion ``a_slots_conserved``
+   * - M27
+     - st
+     - ``ojv_st_cap.v:495``
+     - data
+     - ``unit:st``
+     - killed
+     - testbench compare
+   * - M28
+     - regs
+     - ``ojv_regs.v:190``
+     - control
+     - ``top:apb_regs 1``
+     - not run
+     - 
+   * - M29
+     - regs
+     - ``ojv_regs.v:197``
+     - data
+     - ``top:bresp_error 1``
+     - not run
+     - 
+   * - M30
+     - regs
+     - ``ojv_regs.v:109``
+     - data
+     - ``top:apb_regs 1``
+     - not run
+     - 
+
+``M25`` and ``M27`` are caught only by the store testbench's check that the overlap hold was exercised at all. Both mutants slow the capture side so much that no two writes meet on a line, so the kill is real but indirect.
+
+Rows that left the table
+------------------------
+
+``M04`` (``rtl/ojv_disp.v`` line 175, ``i = i + 1`` to ``i = i - 1`` in the kill-mask loop) does not build. slang stops with ``rtl/ojv_disp.v:175:5: error: unroll limit of 4000 exhausted``, and Yosys elaboration fails the same way. Verilator accepted it, and the simulation then looped inside one evaluation until the wall-clock limit, so the slang step was added to every mutant build.
+
+The store-slot change moved the lines of ``M25``, ``M26`` and ``M27`` in ``rtl/ojv_st_cap.v`` to 507, 487 and 495. Their text is unchanged, so only the line numbers were updated.
+
+Survivors
+---------
+
+``M08`` (``ord``, default of ``chk_store_next``) and ``M15`` (``xlat``, reset value of ``chk_live_reg``) are waived, with the reasons in the table. Both are equivalent on every reachable state, but the argument needs an invariant of the RTL (the age matrix has no cycle, an unqueued entry never waits), and eqy works on matched partitions from an arbitrary state, so it cannot see it.
+
+``M12`` (``agu``, the element field of an end item set to all ones instead of zero) is proved equivalent by ``dv/mutants/eqy/M12.eqy``. The unit interface leaves every field of an end item but its kind, last, entry, tag and fault-only-first bits undefined, and ``xlat`` never reads the element of an end item. The proof cuts the walker's item-kind and element registers open with ``expose -evert-dff``, so both designs see the same register values, and compares their next values through ``dv/mutants/eqy/ojv_agu_walk_view.v``, which hides the next element where the next item is an end item. Every other register and output of the walker is compared as it is. A control run with the element of line items changed (``line_elem + 1``) fails the same proof.
+
+``M22`` (``wb``, ``out_killed`` true on every kill) survives. It drops the completion held in the writeback output register whenever any kill arrives, including the completion of an older op that the kill does not remove. ``random_kills`` with seeds 1 to 3, ``kill_inflight``, ``kill_arready_low``, ``store_tag_reuse``, ``reset_traffic`` and ``random_quick`` 2 all pass with it. It needs a new top-level test that kills a younger op in exactly the cycle an older load's completion is presented, and the row will name that test once it is in the list. Until then ``make mutants`` fails on this row.
+
+Run time
+--------
+
+One ``make mutants`` of the 26 rows above took 10 min 51 s of wall time with three jobs, on an 8-core machine whose load average stood between 12 and 18 from other builds. Each row is one build at ``-O0``, which took 30 to 65 s under that load, and one test run of 1 to 9 s. The four unmodified builds come on top. The equivalence proof of ``M12`` adds about 2 min 15 s to its row and runs beside the other rows. The added rows of ``regs`` will cost about three more builds.

@@ -1,0 +1,181 @@
+#!/usr/bin/env bash
+# Run the mutant rows of every unit in units.txt, each on its own copy of rtl/
+set -u
+cd "$(dirname "$0")/../.."
+
+export OUT=build/mutants
+export LIMIT=${MUTANT_TIMEOUT:-120}
+jobs=${MUTANT_JOBS:-3}
+table=dv/mutants/table.tsv
+units=dv/mutants/units.txt
+
+# Same commands as the unit and top-level runs, at -O0 because compile time dominates
+build() {
+  local dir=$1 kind=$2
+  local flags=(--binary --timing --assert -j 2 --x-initial unique --x-assign unique
+    --MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" -Mdir "$dir/obj")
+  sed -e "s#^+incdir+rtl#+incdir+$dir/rtl#" -e "s#^rtl/#$dir/rtl/#" rtl/ojv_lsu.f >"$dir/rtl.f"
+
+  # The product lint front end first, because Verilator accepts a loop that never ends
+  slang -q -f "$dir/rtl.f" --top ojv_lsu >"$dir/build.log" 2>&1 || return 1
+  if [ "$kind" = top ]; then
+    verilator "${flags[@]}" --top-module ojv_tb_top -o tb \
+      -f "$dir/rtl.f" -f dv/chk/ojv_chk.f -Idv/tb \
+      dv/tb/ojv_ref_pkg.sv dv/tb/ojv_tb_tlb.sv dv/tb/ojv_tb_axi.sv dv/tb/ojv_tb_apb.sv \
+      dv/tb/ojv_tb_top.sv
+  else
+    verilator "${flags[@]}" -Wno-fatal --top-module "tb_ojv_$kind" -o tb \
+      -f "$dir/rtl.f" -f dv/chk/ojv_chk.f "dv/unit/$kind/tb_ojv_$kind.sv"
+  fi >>"$dir/build.log" 2>&1
+}
+
+# Verdict of one test: PASS, FAIL <first failing line> or NOKILL <reason>
+run() {
+  local dir=$1 test=$2 kind name seed log rc bad
+  kind=${test%%:*}
+  read -r name seed <<<"${test#*:}"
+  log=$dir/$name.log
+  if [ "$kind" = top ]; then
+    timeout "$LIMIT" "$dir/obj/tb" +test="$name" +seed="$seed" \
+      +verilator+rand+reset+2 +verilator+seed+"$seed" >"$log" 2>&1
+  else
+    timeout "$LIMIT" "$dir/obj/tb" +verilator+rand+reset+2 +verilator+seed+1 >"$log" 2>&1
+  fi
+  rc=$?
+  bad=$(grep -m 1 -E '^FAIL|Assertion failed|%Fatal' "$log")
+  if [ "$rc" -eq 124 ]; then
+    echo "NOKILL wall-clock time-out after $LIMIT s"
+  elif [ -n "$bad" ]; then
+    echo "FAIL ${bad:0:160}"
+  elif [ "$rc" -eq 0 ] && grep -Eq '^PASS |^[0-9]+ passed, 0 failed$' "$log"; then
+    echo "PASS"
+  else
+    echo "NOKILL exit $rc without a verdict"
+  fi
+}
+
+# One job, either "base-<kind> <kind> <test>..." or a table row
+job() {
+  local fields id dir kind test file line old new text
+  shopt -u patsub_replacement 2>/dev/null
+  IFS=$'\t' read -r -a fields <<<"$1"
+  id=${fields[0]}
+  dir=$OUT/$id
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  cp -r rtl "$dir/rtl"
+
+  if [[ $id == base-* ]]; then
+    kind=${fields[1]}
+    if build "$dir" "$kind"; then
+      for test in "${fields[@]:2}"; do
+        echo "$test	$(run "$dir" "$test")"
+      done >"$dir/result"
+    else
+      echo "build error" >"$dir/result"
+    fi
+    rm -rf "$dir/obj"
+    return
+  fi
+
+  # Apply the row to the copy
+  file=$dir/${fields[2]}
+  line=${fields[3]}
+  old=${fields[5]}
+  new=${fields[6]}
+  test=${fields[7]}
+  kind=${test%%:*}
+  [ "$kind" = unit ] && kind=${test#unit:}
+  mapfile -t text <"$file"
+  if [ "$line" -gt "${#text[@]}" ] || [[ ${text[line - 1]} != *"$old"* ]]; then
+    echo "NOKILL line gone" >"$dir/result"
+    return
+  fi
+  text[line - 1]=${text[line - 1]/"$old"/"$new"}
+  printf '%s\n' "${text[@]}" >"$file"
+
+  if build "$dir" "$kind"; then
+    run "$dir" "$test" >"$dir/result"
+  else
+    echo "NOKILL build error: $(grep -m 1 -E '%Error|error:' "$dir/build.log" | cut -c1-160)" >"$dir/result"
+  fi
+  rm -rf "$dir/obj"
+
+  # A survivor with an equivalence proof is rerun through eqy
+  if [ "$(cat "$dir/result")" = PASS ] && [ -f "dv/mutants/eqy/$id.eqy" ]; then
+    if eqy -f -j 2 -d "$dir/eqy" "dv/mutants/eqy/$id.eqy" >"$dir/eqy.log" 2>&1 &&
+      grep -q 'Successfully proved designs equivalent' "$dir/eqy.log"; then
+      echo "EQUIVALENT" >"$dir/result"
+    fi
+  fi
+}
+export -f build run job
+
+# Rows of the listed units, and one unmutated build per testbench they use
+mapfile -t rows < <({ [ -n "${MUTANT_UNITS:-}" ] && echo "$MUTANT_UNITS" | tr ' ' '\n' ||
+  grep -Ev '^\s*(#|$)' "$units"; } | awk -F '\t' 'NR == FNR { want[$1] = 1; next }
+  FNR > 1 && want[$2]' - "$table")
+declare -A base
+for row in "${rows[@]}"; do
+  IFS=$'\t' read -r -a fields <<<"$row"
+  test=${fields[7]}
+  kind=${test%%:*}
+  [ "$kind" = unit ] && kind=${test#unit:}
+  [[ "${base[$kind]:-}" == *"	$test	"* ]] || base[$kind]+="	$test	"
+done
+
+mkdir -p "$OUT"
+{
+  for kind in "${!base[@]}"; do
+    echo "base-$kind	$kind$(tr -s '\t' <<<"${base[$kind]}" | sed 's/\t$//')"
+  done
+  printf '%s\n' "${rows[@]}"
+} >"$OUT/jobs.tsv"
+tr '\n' '\0' <"$OUT/jobs.tsv" | xargs -0 -P "$jobs" -n 1 bash -c 'job "$1"' _
+
+# Tests that fail without a mutant cannot kill one
+declare -A broken
+for kind in "${!base[@]}"; do
+  result=$OUT/base-$kind/result
+  if ! grep -q . "$result" 2>/dev/null || grep -qx 'build error' "$result"; then
+    echo "BASELINE $kind does not build"
+    IFS=$'\t' read -r -a fields <<<"${base[$kind]}"
+    for test in "${fields[@]}"; do [ -n "$test" ] && broken[$test]=1; done
+    continue
+  fi
+  while IFS=$'\t' read -r test verdict; do
+    [ "$verdict" = PASS ] && continue
+    echo "BASELINE $test: $verdict"
+    broken[$test]=1
+  done <"$result"
+done
+
+passed=0
+failed=0
+for row in "${rows[@]}"; do
+  IFS=$'\t' read -r id unit file line _ _ _ test waiver <<<"$row"
+  verdict=$(cat "$OUT/$id/result" 2>/dev/null || echo "NOKILL no result")
+  where="$unit $file:$line $test"
+  if [ -n "${broken[$test]:-}" ]; then
+    echo "UNCHECKED $id $where: the test fails without the mutant"
+  elif [[ $verdict == FAIL* ]]; then
+    echo "KILLED $id $where: ${verdict#FAIL }"
+    passed=$((passed + 1))
+    continue
+  elif [ "$verdict" = EQUIVALENT ]; then
+    echo "EQUIVALENT $id $where: dv/mutants/eqy/$id.eqy"
+    passed=$((passed + 1))
+    continue
+  elif [ "$verdict" = PASS ] && [ -n "${waiver:-}" ]; then
+    echo "WAIVED $id $where: $waiver"
+    passed=$((passed + 1))
+    continue
+  elif [ "$verdict" = PASS ]; then
+    echo "SURVIVED $id $where"
+  else
+    echo "NOT-A-KILL $id $where: ${verdict#NOKILL }"
+  fi
+  failed=$((failed + 1))
+done
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]

@@ -1,0 +1,91 @@
+# Oujda-VLSU
+
+Oujda-VLSU is the out-of-order load-store unit of a RISC-V V 1.0 vector unit with VLEN 512 and ELEN 64. It moves one 64-byte line per cycle, keeps up to 64 line reads and 32 line writes in flight, and reports traps precise to the element. The RTL is Verilog-2005; the testbench and the bound checkers are SystemVerilog.
+
+```
+            dispatch  commit/kill  fence          APB
+               |          |          |             |
+               v          v          |             v
+            +------+   +------+      |         +------+
+            | disp |-->| ord  |      |         | regs |--> irq
+            +------+   +------+      |         +------+
+               |        |    \ page checks
+               |        | next pass  \
+               |        v             v
+               |     +------+     +------+     +------+
+               |     | agu  |---->| xlat |<--->| TLB  |
+               |     +------+     +------+     +------+
+               |      | port A    |      |
+               |      | fills     v      v
+               |      |        +------+ +------+
+               |      |        | rtrk | |  st  |<-- VRF port B
+               |      |        +------+ +------+
+               |      v           |  AR/R   |  AW/W/B
+               |     +------+<----+         |
+               |     |  wb  |--> VRF write  |
+               |     +------+               |
+               v        |                   v
+           completion <-+             AXI4 master (512-bit)
+```
+
+## Features
+
+This release performs:
+
+- unit-stride loads and stores (nf = 1), including fault-only-first loads;
+- whole-register loads and stores (1, 2, 4 and 8 registers) and mask loads and stores;
+- masked and unmasked ops, tail and mask agnostic (all ones) and undisturbed, vstart > 0, misaligned bases and elements, ops crossing a page;
+- precise page faults and access faults from the TLB, and access faults from AXI read errors, at the lowest active element;
+- kill by tag with read drain, tag reuse after a kill, and commit gating of stores;
+- load holds behind older stores on overlapping physical ranges (aliases included);
+- the APB register map with the error log and the interrupt for AXI write errors.
+
+Strided, indexed and segment ops are decoded but complete as illegal instructions in this release (see Known issues).
+
+## Build and test
+
+```
+make ci
+```
+
+runs, in order:
+
+| Target | What it does |
+| --- | --- |
+| `make lint` | Verilator -Wall and slang on the simulation build and on the synthesis build (register-file macros) |
+| `make elab` | Yosys elaboration of the whole design: no latch, no combinational loop, no undriven or multiply driven net |
+| `make test` | the unit testbenches of agu, rtrk and st, then every top-level test of `dv/tests/list.txt` against the reference model, with the performance tests |
+| `make formal` | bounded SymbiYosys proofs of the read-ID lifecycle, kill drain and load completion at VLEN 128 with four read IDs |
+| `make coverage` | line, branch and cover-point coverage of the RTL over the same runs as `make test` |
+
+`make model` runs the two Murphi protocol models outside CI (it needs the `rumur` package). `.ci/run` installs what the flow needs and calls `make ci`.
+
+| Folder | Contents |
+| --- | --- |
+| `rtl/` | the design, with `ojv_lsu.f` as its file list |
+| `dv/` | top-level testbench, reference model, unit testbenches, bound checkers, test list |
+| `doc/` | interface specification, architecture, unit interfaces, design review, protocol model |
+| `model/` | Murphi protocol models |
+| `syn/` | elaboration and synthesis scripts |
+| `sw/` | C register header |
+
+## Measured results
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| LMUL-8 `vle64` stream, line-aligned base | 0.9 lines/cycle | 0.913 | `make test` (`perf_vle64_aligned`) |
+| LMUL-8 `vle64` stream, base 64m + 8 | 0.9 lines/cycle | 0.927 | `make test` (`perf_vle64_misaligned`) |
+| LMUL-8 `vse64` stream, line-aligned base | 0.9 lines/cycle | 0.961 | `make test` (`perf_vse64_aligned`) |
+| LMUL-8 `vse64` stream, base 64m + 8 | 0.9 lines/cycle | 0.977 | `make test` (`perf_vse64_misaligned`) |
+
+The streams run 96 ops under a 60-cycle read latency, a 20-cycle write response, no backpressure, a TLB that answers in 2 cycles and a core that commits each op as soon as it is done. Lines per cycle count the R (or W) beats from the first AR (or AW) to the last R (or B).
+
+The gather targets and the kill-to-dispatch figure under 64 outstanding reads are not measured yet, because indexed ops are not built. Synthesis has not been run.
+
+## Known issues
+
+- Strided, indexed and segment accesses are not built; they complete as illegal instructions. The gather throughput targets are therefore not measured.
+- The read watchdog, the write watchdog, SECDED on the reassembly and store buffers, and the corrected-error counters are not built. The tests `read_timeout` and `late_fault_after_timeout` fail for this reason and are listed in `dv/tests/known_issues.txt`.
+- Coverage collection and formal proofs are not part of `make ci` yet.
+- Spike is not served by this machine's package registries, so the Spike co-simulation of the requirements is not built; the nearest served ISS with RVV has not been set up either.
+- Synthesis, timing and layout have not been run.
