@@ -1009,6 +1009,148 @@ task automatic test_late_fault_after_timeout();
   u_apb.write(12'h008, 32'h1000, slverr);
 endtask
 
+// A younger load is killed at offsets swept across an older one-line load's
+// completion; the older load must still complete once and commit
+task automatic test_kill_meets_completion();
+  int rounds = 200;
+  int max_offset = 40;
+  int quiet = 8;
+  longint unsigned slow_va = REGION_VA + 20 * PAGE;
+  int met = 0;
+  int spread[int];
+  int delay_min = 1000, delay_max = 0;
+  map_region(REGION_VA, REGION_PAGES);
+  quick_models();
+  u_axi.rd_min_latency = 4;
+  u_axi.rd_max_latency = 4;
+  u_tlb.min_latency = 2;
+  u_tlb.max_latency = 2;
+  redispatch_percent = 0;
+
+  // Beats of the younger load are held, so it has not completed when its kill comes
+  for (int l = 0; l < 2 * PAGE / 64; l++) begin
+    longint unsigned pa;
+    void'(translate(slow_va + longint'(l * 64), 0, pa));
+    rd_timeout[pa>>6] = 150;
+  end
+
+  for (int round = 0; round < rounds; round++) begin
+    int offset = round % (max_offset + 1);
+    int start = $urandom_range(63);
+    int lmul8 = 8 << $urandom_range(3);
+    int group = lmul8 / 8;
+    longint unsigned a_base = region_addr(64 * $urandom_range(16 * PAGE / 64 - 1) + start);
+    longint unsigned b_base = slow_va + (longint'($urandom_range(PAGE)) & ~64'h7);
+    int a_vl = $urandom_range(1, 64 - start);
+    int a_avd = 8 + $urandom_range(7);
+    int b_avd = 16 + ($urandom_range(15) / group) * group;
+    bit vta = $urandom_range(1);
+    bit vma = $urandom_range(1);
+    op_t a = mk_op(0, UMOP_NORMAL, 8, 8, 8, a_vl, 0, 1, vta, vma, a_base, a_avd);
+    op_t b = mk_op(0, UMOP_NORMAL, 64, 64, lmul8, vlmax(64, lmul8), 0, 1, 0, 0, b_base, b_avd);
+    int a_seq, b_seq, i, delta;
+    int a_tag = -1, b_tag = -1, a_cpls = 0, quiet_left = quiet;
+    int commits_before;
+    longint unsigned a_acc = 0, a_cpl = 0, kill_cyc = 0, cyc, round_start = now;
+    bit a_seen = 0, a_gone = 0;
+
+    wait_ops_done();
+    a_seq = seq_next;
+    b_seq = seq_next + 1;
+    commits_before = commits;
+    push(a);
+    push(b);
+
+    // Sample the ports at the falling edge, so cyc is the edge that takes them
+    forever begin
+      @(negedge clk);
+      cyc = now + 1;
+
+      // Tags, dispatch of A and the kill request for B
+      i   = rob_find_seq(a_seq);
+      if (i >= 0) begin
+        a_seen = 1;
+        a_tag  = rob[i].tag;
+        if (rob[i].accepted && a_acc == 0) begin
+          a_acc = rob[i].accepted_at;
+          kill_request_at = a_acc + longint'(offset) - 1;
+          kill_request_seq = b_seq;
+        end
+      end else if (a_seen) a_gone = 1;
+      i = rob_find_seq(b_seq);
+      if (i >= 0) b_tag = rob[i].tag;
+
+      // Kill, completions
+      if (s_kill_valid && b_tag >= 0 && s_kill_tag == b_tag && kill_cyc == 0 && i >= 0)
+        kill_cyc = cyc;
+      if (m_cpl_valid && a_tag >= 0 && m_cpl_tag == a_tag) begin
+        a_cpls++;
+        a_cpl = cyc;
+        if (a_cpls > 1)
+          fail($sformatf(
+               "round %0d: older load tag %0d completed again at cycle %0d", round, a_tag, cyc));
+      end
+      if (m_cpl_valid && b_tag >= 0 && m_cpl_tag == b_tag)
+        fail($sformatf(
+             "round %0d: killed load tag %0d completed at cycle %0d (kill at cycle %0d)",
+             round,
+             b_tag,
+             cyc,
+             kill_cyc
+             ));
+
+      if (a_acc != 0 && a_cpls == 0 && cyc > a_acc + 400)
+        fail($sformatf(
+             "round %0d: older load tag %0d accepted at cycle %0d has not completed after 400 cycles (younger tag %0d killed at cycle %0d, offset %0d)",
+             round,
+             a_tag,
+             a_acc,
+             b_tag,
+             kill_cyc,
+             offset
+             ));
+      if (cyc > round_start + 2000)
+        fail($sformatf("round %0d: not finished after 2000 cycles", round));
+
+      // Done once A is committed and B is gone, after a quiet stretch
+      if (a_gone && kill_cyc != 0 && i < 0) begin
+        if (quiet_left == 0) break;
+        quiet_left--;
+      end
+    end
+
+    if (a_cpls != 1 || commits != commits_before + 1)
+      fail($sformatf(
+           "round %0d: older load tag %0d completed %0d times and %0d ops committed, expected 1 and 1",
+           round,
+           a_tag,
+           a_cpls,
+           commits - commits_before
+           ));
+    if (kill_cyc == a_cpl || kill_cyc + 1 == a_cpl) met++;
+    delta = int'(longint'(kill_cyc) - longint'(a_cpl));
+    if (spread.exists(delta)) spread[delta]++;
+    else spread[delta] = 1;
+    if (int'(a_cpl - a_acc) < delay_min) delay_min = int'(a_cpl - a_acc);
+    if (int'(a_cpl - a_acc) > delay_max) delay_max = int'(a_cpl - a_acc);
+  end
+
+  drain();
+  rd_timeout.delete();
+  kill_request_at = 0;
+  info($sformatf(
+       "older load completes %0d to %0d cycles after dispatch; %0d rounds with the kill in its completion cycle or the one before",
+       delay_min,
+       delay_max,
+       met
+       ));
+  foreach (spread[d])
+    if (d >= -3 && d <= 3)
+      info($sformatf("kill %0d cycles after the completion: %0d rounds", d, spread[d]));
+  if (met == 0)
+    fail("no kill came in the cycle of the older load's completion or the cycle before");
+endtask
+
 // Each test task has one call site, because Verilator inlines tasks at every call
 task automatic run_test(string name);
   int which = -1;
@@ -1046,6 +1188,7 @@ task automatic run_test(string name);
     "store_trap_partial_load": {which, arg0} = {32'd25, 32'd0};
     "store_trap_partial_load_alias": {which, arg0} = {32'd25, 32'd1};
     "late_fault_after_timeout": which = 26;
+    "kill_meets_completion": which = 27;
     "random": {which, arg0, arg1, arg2, arg3} = {32'd17, 32'd2000, 32'd0, 32'd0, 32'd1};
     "random_faults": {which, arg0, arg1, arg2, arg3} = {32'd17, 32'd2000, 32'd1, 32'd0, 32'd1};
     "random_kills": {which, arg0, arg1, arg2, arg3} = {32'd17, 32'd2000, 32'd1, 32'd1, 32'd1};
@@ -1085,6 +1228,7 @@ task automatic run_test(string name);
     24: test_store_remap_before_perform();
     25: test_store_trap_partial_load(arg0);
     26: test_late_fault_after_timeout();
+    27: test_kill_meets_completion();
     default: test_perf(arg0, arg1);
   endcase
   drain();
