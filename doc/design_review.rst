@@ -24,7 +24,7 @@ First review
      - An older gather's index read and a younger masked store's mask capture use VRF port A in one cycle; the data comes back with no owner. A store also wrote two images per cycle into one array.
      - data corruption
      - One port-A arbiter in the AGU with a two-cycle owner pipe. Index and mask images live in their own array, data slots in another, one write per cycle each.
-     - Masked loads and masked stores in the random tests meet on port A; the AGU checker has a cover point on contention, but cover points are not collected yet. The gather and indexed-store contention test is planned with the indexed ops.
+     - Masked loads and masked stores in the random tests meet on port A, counted by the AGU checker's contention cover point (``make coverage``). The gather and indexed-store contention test is planned with the indexed ops.
    * - R3
      - Virtual pages 0x10000 and 0x50000 map one frame. A ``vse64`` to the first and a younger ``vle64`` from the second have disjoint virtual ranges, so the load read stale bytes.
      - wrong result

@@ -69,7 +69,7 @@ The last line is ``N passed, M failed``, and the target fails on any failed row.
 Results
 -------
 
-The table below gives one full ``make mutants`` run with the units ``disp``, ``ord``, ``agu``, ``xlat``, ``rtrk``, ``wb`` and ``st`` listed. The three ``regs`` rows are not run yet, because the ``bresp_error`` test that ``M29`` names fails on the unmodified RTL. Every named test passed on the unmodified RTL in the same run. ``M12`` survived that run, and a later run of the ``agu`` rows with its proof in place reported it equivalent.
+The table below gives the result of every row with all eight units listed. It comes from a full ``make ci`` run in a clean clone, followed by a run of the ``wb`` and ``regs`` rows after the two survivors of that run (``M22`` and ``M28``) got their tests. Every named test passed on the unmodified RTL in both runs.
 
 .. list-table::
    :header-rows: 1
@@ -225,9 +225,9 @@ The table below gives one full ``make mutants`` run with the units ``disp``, ``o
      - wb
      - ``ojv_wb.v:617``
      - control
-     - ``top:random_kills 1``
-     - survived
-     - 
+     - ``top:kill_meets_completion 1``
+     - killed
+     - testbench check (older load never completes)
    * - M23
      - wb
      - ``ojv_wb.v:579``
@@ -268,22 +268,22 @@ The table below gives one full ``make mutants`` run with the units ``disp``, ``o
      - ``ojv_regs.v:190``
      - control
      - ``top:apb_regs 1``
-     - not run
-     - 
+     - killed
+     - testbench compare (``ELOG_STATUS`` after a pop of the empty log)
    * - M29
      - regs
      - ``ojv_regs.v:197``
      - data
      - ``top:bresp_error 1``
-     - not run
-     - 
+     - killed
+     - assertion at ``ojv_regs_chk.sv:125``
    * - M30
      - regs
      - ``ojv_regs.v:109``
      - data
      - ``top:apb_regs 1``
-     - not run
-     - 
+     - killed
+     - assertion at ``ojv_regs_chk.sv:46``
 
 ``M25`` and ``M27`` are caught only by the store testbench's check that the overlap hold was exercised at all. Both mutants slow the capture side so much that no two writes meet on a line, so the kill is real but indirect.
 
@@ -301,9 +301,14 @@ Survivors
 
 ``M12`` (``agu``, the element field of an end item set to all ones instead of zero) is proved equivalent by ``dv/mutants/eqy/M12.eqy``. The unit interface leaves every field of an end item but its kind, last, entry, tag and fault-only-first bits undefined, and ``xlat`` never reads the element of an end item. The proof cuts the walker's item-kind and element registers open with ``expose -evert-dff``, so both designs see the same register values, and compares their next values through ``dv/mutants/eqy/ojv_agu_walk_view.v``, which hides the next element where the next item is an end item. Every other register and output of the walker is compared as it is. A control run with the element of line items changed (``line_elem + 1``) fails the same proof.
 
-``M22`` (``wb``, ``out_killed`` true on every kill) survives. It drops the completion held in the writeback output register whenever any kill arrives, including the completion of an older op that the kill does not remove. ``random_kills`` with seeds 1 to 3, ``kill_inflight``, ``kill_arready_low``, ``store_tag_reuse``, ``reset_traffic`` and ``random_quick`` 2 all pass with it. It needs a new top-level test that kills a younger op in exactly the cycle an older load's completion is presented, and the row will name that test once it is in the list. Until then ``make mutants`` fails on this row.
+``M22`` (``wb``, ``out_killed`` true on every kill) survived its first test. It drops the completion held in the writeback output register whenever any kill arrives, including the completion of an older op that the kill does not remove, and ``random_kills`` with seeds 1 to 3, ``kill_inflight``, ``kill_arready_low``, ``store_tag_reuse``, ``reset_traffic`` and ``random_quick`` 2 all passed with it. The new top-level test ``kill_meets_completion`` sweeps a kill of a younger load across the older load's completion for 200 rounds and kills it, so the row now names that test.
+
+``M28`` (``regs``, a pop of the empty error log sets the overflow flag instead of clearing it) survived ``apb_regs``, which never popped an empty log. ``apb_regs`` now pops the empty log and clears the counters before it checks that every status register reads zero, and kills it.
 
 Run time
 --------
+
+The whole ``make ci`` in a clean clone took 15 min 49 s on 8 cores, of which ``make mutants`` took about 7 minutes with three jobs.
+
 
 One ``make mutants`` of the 26 rows above took 10 min 51 s of wall time with three jobs, on an 8-core machine whose load average stood between 12 and 18 from other builds. Each row is one build at ``-O0``, which took 30 to 65 s under that load, and one test run of 1 to 9 s. The four unmodified builds come on top. The equivalence proof of ``M12`` adds about 2 min 15 s to its row and runs beside the other rows. The added rows of ``regs`` will cost about three more builds.

@@ -49,6 +49,14 @@ Tests
      - kills with reads outstanding, with an AR waiting for ARREADY, and in the cycle of the killed op's last beat (and one cycle either side), each with the tag reused at once
    * - ``store_tag_reuse``
      - a committed store's tag reused by a younger load that is then killed; the store must still perform
+   * - ``kill_meets_completion``
+     - 200 rounds of a short load and a younger load killed at an offset swept across the older load's completion; the older load completes exactly once
+   * - ``store_remap_before_perform``
+     - a completed store's pages are remapped without a fence before its commit; the store writes the frames found by its check and the TLB is not asked again
+   * - ``store_trap_partial_load``, ``store_trap_partial_load_alias``
+     - a store that traps at element 1 after its line with element 0 was sent; a younger load of that line, directly or through an aliased page, issues no AR before that line's B
+   * - ``fence_after_killed_miss``
+     - a killed load's TLB request is still outstanding; the fence waits for its reply, and a page remapped after the fence is seen
    * - ``fence``
      - fence after traffic, and a page remapped after the fence
    * - ``bresp_error``, ``apb_regs``
@@ -59,8 +67,8 @@ Tests
      - reset in mid-traffic, then every port used in the first cycle after reset; outputs held low in reset
    * - ``perf_vle64_aligned``, ``perf_vle64_misaligned``, ``perf_vse64_aligned``, ``perf_vse64_misaligned``
      - the stream targets under a 60-cycle read latency, a 20-cycle write response, no backpressure and a 2-cycle TLB
-   * - ``read_timeout``
-     - a read held past the watchdog limit; known issue until the watchdog is built
+   * - ``read_timeout``, ``late_fault_after_timeout``
+     - a read held past the watchdog limit, alone and before a page fault on a later line; known issues until the watchdog is built
 
 Unit testbenches: ``dv/unit/agu`` (line walk, fills, active bytes, abort, kill, back-to-back throughput), ``dv/unit/rtrk`` (ID lifecycle under out-of-order beats, kills and ARREADY backpressure, including a kill in the cycle of the last beat), ``dv/unit/st`` (capture, assembly, strobes, the overlap hold, kills during capture, store throughput).
 
@@ -80,4 +88,4 @@ These cases belong to parts that are not built yet. Each is written down here so
 Cover points
 ------------
 
-The AGU, st and xlat checkers contain ``cover property`` statements (port-A contention, abort during a walk, overlap holds, kills during capture, full TLB credits). They are compiled into every run, but their counts are not yet collected or reported, because the coverage target is not built.
+The AGU, st and xlat checkers contain ``cover property`` statements (port-A contention, abort during a walk, overlap holds, kills during capture, full TLB credits). ``make coverage`` counts them over every run and fails when one is never hit; the Coverage chapter gives the counts.

@@ -53,30 +53,30 @@ module ojv_cpl_arb (
 
   localparam REC_W = `OJV_TAG_W + 1 + `OJV_CAUSE_W + `OJV_ELEM_W + 1 + `OJV_ELEM_W;
 
-  reg  [      1:0] last_reg;
-  reg  [      1:0] last_next;
-  reg              out_valid_reg;
-  reg              out_valid_next;
-  reg  [REC_W-1:0] out_rec_reg;
-  reg  [REC_W-1:0] out_rec_next;
+  reg  [           1:0] last_reg;
+  reg  [           1:0] last_next;
+  reg                   out_valid_reg;
+  reg                   out_valid_next;
+  reg  [     REC_W-1:0] out_rec_reg;
+  reg  [     REC_W-1:0] out_rec_next;
 
-  reg              grant_a;
-  reg              grant_b;
-  reg              grant_c;
+  reg                   grant_a;
+  reg                   grant_b;
+  reg                   grant_c;
 
-  wire             a_live;
-  wire             b_live;
-  wire             c_live;
+  wire                  a_live;
+  wire                  b_live;
+  wire                  c_live;
 
-  wire [REC_W-1:0] a_rec;
-  wire [REC_W-1:0] b_rec;
-  wire [REC_W-1:0] c_rec;
+  wire [     REC_W-1:0] a_rec;
+  wire [     REC_W-1:0] b_rec;
+  wire [     REC_W-1:0] c_rec;
   wire [`OJV_TAG_W-1:0] out_tag;
-  wire             out_killed;
+  wire                  out_killed;
 
-  assign a_rec = {a_tag, a_trap, a_cause, a_vstart, a_vl_valid, a_vl};
-  assign b_rec = {b_tag, b_trap, b_cause, b_vstart, b_vl_valid, b_vl};
-  assign c_rec = {c_tag, c_trap, c_cause, c_vstart, c_vl_valid, c_vl};
+  assign a_rec  = {a_tag, a_trap, a_cause, a_vstart, a_vl_valid, a_vl};
+  assign b_rec  = {b_tag, b_trap, b_cause, b_vstart, b_vl_valid, b_vl};
+  assign c_rec  = {c_tag, c_trap, c_cause, c_vstart, c_vl_valid, c_vl};
 
   // A source may still offer a killed completion for a cycle or two
   assign a_live = a_valid & ~kill_now_mask[a_tag] & ~(kill_valid & kill_mask[a_tag]);

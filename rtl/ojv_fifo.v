@@ -3,21 +3,21 @@ module ojv_fifo #(
     parameter WIDTH = 8,
     parameter DEPTH = 4
 ) (
-    input  wire                     clk,
-    input  wire                     rst_n,
-    input  wire                     s_valid,
-    output wire                     s_ready,
-    input  wire [        WIDTH-1:0] s_data,
-    output wire                     m_valid,
-    input  wire                     m_ready,
-    output wire [        WIDTH-1:0] m_data,
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       s_valid,
+    output wire                       s_ready,
+    input  wire [          WIDTH-1:0] s_data,
+    output wire                       m_valid,
+    input  wire                       m_ready,
+    output wire [          WIDTH-1:0] m_data,
     output wire [$clog2(DEPTH+1)-1:0] count
 );
 
   localparam PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam CNT_W = $clog2(DEPTH + 1);
 
-  reg  [WIDTH-1:0] mem_reg[0:DEPTH-1];
+  reg  [WIDTH-1:0] mem_reg    [0:DEPTH-1];
   reg  [PTR_W-1:0] head_reg;
   reg  [PTR_W-1:0] head_next;
   reg  [PTR_W-1:0] tail_reg;

@@ -23,25 +23,25 @@ module ojv_lsu #(
     input wire rst_n,
 
     // Dispatch
-    input  wire                     s_disp_valid,
-    output wire                     s_disp_ready,
-    input  wire [`OJV_TAG_W-1:0]    s_disp_tag,
-    input  wire                     s_disp_store,
-    input  wire [              1:0] s_disp_mop,
-    input  wire [              4:0] s_disp_umop,
-    input  wire [              2:0] s_disp_nf,
-    input  wire [              2:0] s_disp_width,
-    input  wire                     s_disp_vm,
-    input  wire [              7:0] s_disp_vtype,
-    input  wire                     s_disp_vill,
-    input  wire [`OJV_ELEM_W-1:0]   s_disp_vl,
-    input  wire [`OJV_ELEM_W-1:0]   s_disp_vstart,
-    input  wire [  `OJV_VA_W-1:0]   s_disp_base,
-    input  wire [  `OJV_VA_W-1:0]   s_disp_stride,
-    input  wire [`OJV_PREG_W-1:0]   s_disp_vd,
-    input  wire [`OJV_PREG_W-1:0]   s_disp_vs2,
-    input  wire [`OJV_PREG_W-1:0]   s_disp_vmask,
-    input  wire [`OJV_PREG_W-1:0]   s_disp_vdold,
+    input  wire                   s_disp_valid,
+    output wire                   s_disp_ready,
+    input  wire [ `OJV_TAG_W-1:0] s_disp_tag,
+    input  wire                   s_disp_store,
+    input  wire [            1:0] s_disp_mop,
+    input  wire [            4:0] s_disp_umop,
+    input  wire [            2:0] s_disp_nf,
+    input  wire [            2:0] s_disp_width,
+    input  wire                   s_disp_vm,
+    input  wire [            7:0] s_disp_vtype,
+    input  wire                   s_disp_vill,
+    input  wire [`OJV_ELEM_W-1:0] s_disp_vl,
+    input  wire [`OJV_ELEM_W-1:0] s_disp_vstart,
+    input  wire [  `OJV_VA_W-1:0] s_disp_base,
+    input  wire [  `OJV_VA_W-1:0] s_disp_stride,
+    input  wire [`OJV_PREG_W-1:0] s_disp_vd,
+    input  wire [`OJV_PREG_W-1:0] s_disp_vs2,
+    input  wire [`OJV_PREG_W-1:0] s_disp_vmask,
+    input  wire [`OJV_PREG_W-1:0] s_disp_vdold,
 
     // Commit and kill
     input wire                  s_commit_valid,
@@ -75,12 +75,12 @@ module ojv_lsu #(
     output wire [     VLEN/8-1:0] m_vrfw_be,
 
     // TLB
-    output wire                   m_tlb_valid,
-    output wire [`OJV_VPN_W-1:0]  m_tlb_vpn,
-    output wire                   m_tlb_store,
-    input  wire                   s_tlb_valid,
-    input  wire [            1:0] s_tlb_status,
-    input  wire [`OJV_PPN_W-1:0]  s_tlb_ppn,
+    output wire                  m_tlb_valid,
+    output wire [`OJV_VPN_W-1:0] m_tlb_vpn,
+    output wire                  m_tlb_store,
+    input  wire                  s_tlb_valid,
+    input  wire [           1:0] s_tlb_status,
+    input  wire [`OJV_PPN_W-1:0] s_tlb_ppn,
 
     // AXI4 master
     output wire                m_axi_arvalid,
@@ -136,179 +136,179 @@ module ojv_lsu #(
   localparam ROT_W = $clog2(VLENB);
 
   // Kill broadcast
-  wire                         kill_valid;
-  wire [  `OJV_NUM_TAGS-1:0]   kill_mask;
-  wire [  `OJV_NUM_TAGS-1:0]   kill_now_mask;
-  wire [        NUM_OPS-1:0]   kill_ent;
+  wire                       kill_valid;
+  wire [  `OJV_NUM_TAGS-1:0] kill_mask;
+  wire [  `OJV_NUM_TAGS-1:0] kill_now_mask;
+  wire [        NUM_OPS-1:0] kill_ent;
 
   // disp to ord
-  wire                         op_valid;
-  wire                         op_ready;
-  wire [      `OJV_OP_W-1:0]   op_rec;
+  wire                       op_valid;
+  wire                       op_ready;
+  wire [      `OJV_OP_W-1:0] op_rec;
 
   // Completion sources
-  wire                         dcpl_valid;
-  wire                         dcpl_ready;
-  wire [     `OJV_TAG_W-1:0]   dcpl_tag;
-  wire                         dcpl_trap;
-  wire [   `OJV_CAUSE_W-1:0]   dcpl_cause;
-  wire [    `OJV_ELEM_W-1:0]   dcpl_vstart;
-  wire                         ocpl_valid;
-  wire                         ocpl_ready;
-  wire [     `OJV_TAG_W-1:0]   ocpl_tag;
-  wire                         ocpl_trap;
-  wire [   `OJV_CAUSE_W-1:0]   ocpl_cause;
-  wire [    `OJV_ELEM_W-1:0]   ocpl_vstart;
-  wire                         wcpl_valid;
-  wire                         wcpl_ready;
-  wire [     `OJV_TAG_W-1:0]   wcpl_tag;
-  wire                         wcpl_trap;
-  wire [   `OJV_CAUSE_W-1:0]   wcpl_cause;
-  wire [    `OJV_ELEM_W-1:0]   wcpl_vstart;
-  wire                         wcpl_vl_valid;
-  wire [    `OJV_ELEM_W-1:0]   wcpl_vl;
+  wire                       dcpl_valid;
+  wire                       dcpl_ready;
+  wire [     `OJV_TAG_W-1:0] dcpl_tag;
+  wire                       dcpl_trap;
+  wire [   `OJV_CAUSE_W-1:0] dcpl_cause;
+  wire [    `OJV_ELEM_W-1:0] dcpl_vstart;
+  wire                       ocpl_valid;
+  wire                       ocpl_ready;
+  wire [     `OJV_TAG_W-1:0] ocpl_tag;
+  wire                       ocpl_trap;
+  wire [   `OJV_CAUSE_W-1:0] ocpl_cause;
+  wire [    `OJV_ELEM_W-1:0] ocpl_vstart;
+  wire                       wcpl_valid;
+  wire                       wcpl_ready;
+  wire [     `OJV_TAG_W-1:0] wcpl_tag;
+  wire                       wcpl_trap;
+  wire [   `OJV_CAUSE_W-1:0] wcpl_cause;
+  wire [    `OJV_ELEM_W-1:0] wcpl_vstart;
+  wire                       wcpl_vl_valid;
+  wire [    `OJV_ELEM_W-1:0] wcpl_vl;
 
   // ord to agu: next pass
-  wire                         nxt_valid;
-  wire                         nxt_take;
-  wire [          ENT_W-1:0]   nxt_ent;
-  wire [                1:0]   nxt_pass;
-  wire [      `OJV_OP_W-1:0]   nxt_rec;
-  wire [    `OJV_PPN_W-1:0]    nxt_ppn0;
-  wire [    `OJV_PPN_W-1:0]    nxt_ppn1;
-  wire [    `OJV_ELEM_W-1:0]   nxt_limit;
-  wire                         pass_done_valid;
-  wire [          ENT_W-1:0]   pass_done_ent;
+  wire                       nxt_valid;
+  wire                       nxt_take;
+  wire [          ENT_W-1:0] nxt_ent;
+  wire [                1:0] nxt_pass;
+  wire [      `OJV_OP_W-1:0] nxt_rec;
+  wire [     `OJV_PPN_W-1:0] nxt_ppn0;
+  wire [     `OJV_PPN_W-1:0] nxt_ppn1;
+  wire [    `OJV_ELEM_W-1:0] nxt_limit;
+  wire                       pass_done_valid;
+  wire [          ENT_W-1:0] pass_done_ent;
 
   // ord to xlat: page checks
-  wire                         chk_req_valid;
-  wire                         chk_req_ready;
-  wire [          ENT_W-1:0]   chk_req_ent;
-  wire                         chk_req_page;
-  wire [    `OJV_VPN_W-1:0]    chk_req_vpn;
-  wire                         chk_req_store;
-  wire                         chk_rsp_valid;
-  wire [          ENT_W-1:0]   chk_rsp_ent;
-  wire                         chk_rsp_page;
-  wire [                1:0]   chk_rsp_status;
-  wire [    `OJV_PPN_W-1:0]    chk_rsp_ppn;
+  wire                       chk_req_valid;
+  wire                       chk_req_ready;
+  wire [          ENT_W-1:0] chk_req_ent;
+  wire                       chk_req_page;
+  wire [     `OJV_VPN_W-1:0] chk_req_vpn;
+  wire                       chk_req_store;
+  wire                       chk_rsp_valid;
+  wire [          ENT_W-1:0] chk_rsp_ent;
+  wire                       chk_rsp_page;
+  wire [                1:0] chk_rsp_status;
+  wire [     `OJV_PPN_W-1:0] chk_rsp_ppn;
 
   // ord and st: reservation, capture, store end
-  wire [$clog2(NUM_SLOTS):0]   st_free_slots;
-  wire [ $clog2(NUM_IMGS):0]   st_free_imgs;
-  wire                         st_alloc_valid;
-  wire [          ENT_W-1:0]   st_alloc_ent;
-  wire [      `OJV_OP_W-1:0]   st_alloc_rec;
-  wire [    `OJV_ELEM_W-1:0]   st_alloc_split;
-  wire                         cap_done_valid;
-  wire [          ENT_W-1:0]   cap_done_ent;
-  wire                         cap_lo_valid;
-  wire [    `OJV_ELEM_W-1:0]   cap_lo;
-  wire                         cap_hi_valid;
-  wire [    `OJV_ELEM_W-1:0]   cap_hi;
-  wire                         st_done_valid;
-  wire [          ENT_W-1:0]   st_done_ent;
+  wire [$clog2(NUM_SLOTS):0] st_free_slots;
+  wire [ $clog2(NUM_IMGS):0] st_free_imgs;
+  wire                       st_alloc_valid;
+  wire [          ENT_W-1:0] st_alloc_ent;
+  wire [      `OJV_OP_W-1:0] st_alloc_rec;
+  wire [    `OJV_ELEM_W-1:0] st_alloc_split;
+  wire                       cap_done_valid;
+  wire [          ENT_W-1:0] cap_done_ent;
+  wire                       cap_lo_valid;
+  wire [    `OJV_ELEM_W-1:0] cap_lo;
+  wire                       cap_hi_valid;
+  wire [    `OJV_ELEM_W-1:0] cap_hi;
+  wire                       st_done_valid;
+  wire [          ENT_W-1:0] st_done_ent;
 
   // st image capture through the port-A arbiter
-  wire                         pa_st_req_valid;
-  wire                         pa_st_req_ready;
-  wire [    `OJV_PREG_W-1:0]   pa_st_req_reg;
-  wire                         pa_st_rsp_valid;
+  wire                       pa_st_req_valid;
+  wire                       pa_st_req_ready;
+  wire [    `OJV_PREG_W-1:0] pa_st_req_reg;
+  wire                       pa_st_rsp_valid;
 
   // st image read for perform passes
-  wire                         img_rd_valid;
-  wire [          ENT_W-1:0]   img_rd_ent;
-  wire [      IMG_IDX_W-1:0]   img_rd_idx;
-  wire [           VLEN-1:0]   img_rd_data;
+  wire                       img_rd_valid;
+  wire [          ENT_W-1:0] img_rd_ent;
+  wire [      IMG_IDX_W-1:0] img_rd_idx;
+  wire [           VLEN-1:0] img_rd_data;
 
   // agu to xlat: line stream
-  wire                         lq_valid;
-  wire                         lq_ready;
-  wire [                1:0]   lq_kind;
-  wire                         lq_last;
-  wire [          ENT_W-1:0]   lq_ent;
-  wire [     `OJV_TAG_W-1:0]   lq_tag;
-  wire                         lq_fof;
-  wire [      `OJV_VA_W-1:0]   lq_va;
-  wire                         lq_pre;
-  wire [     `OJV_PPN_W-1:0]   lq_ppn;
-  wire [          VLENB-1:0]   lq_bmask;
-  wire [    `OJV_ELEM_W-1:0]   lq_elem;
-  wire [    `OJV_PREG_W-1:0]   lq_reg;
-  wire [          REL_W-1:0]   lq_rel;
-  wire [          ROT_W-1:0]   lq_rot;
-  wire                         abort_valid;
-  wire [     `OJV_TAG_W-1:0]   abort_tag;
+  wire                       lq_valid;
+  wire                       lq_ready;
+  wire [                1:0] lq_kind;
+  wire                       lq_last;
+  wire [          ENT_W-1:0] lq_ent;
+  wire [     `OJV_TAG_W-1:0] lq_tag;
+  wire                       lq_fof;
+  wire [      `OJV_VA_W-1:0] lq_va;
+  wire                       lq_pre;
+  wire [     `OJV_PPN_W-1:0] lq_ppn;
+  wire [          VLENB-1:0] lq_bmask;
+  wire [    `OJV_ELEM_W-1:0] lq_elem;
+  wire [    `OJV_PREG_W-1:0] lq_reg;
+  wire [          REL_W-1:0] lq_rel;
+  wire [          ROT_W-1:0] lq_rot;
+  wire                       abort_valid;
+  wire [     `OJV_TAG_W-1:0] abort_tag;
 
   // agu to wb: agnostic fills
-  wire                         fl_valid;
-  wire                         fl_ready;
-  wire [     `OJV_TAG_W-1:0]   fl_tag;
-  wire [    `OJV_PREG_W-1:0]   fl_reg;
-  wire [          VLENB-1:0]   fl_bmask;
+  wire                       fl_valid;
+  wire                       fl_ready;
+  wire [     `OJV_TAG_W-1:0] fl_tag;
+  wire [    `OJV_PREG_W-1:0] fl_reg;
+  wire [          VLENB-1:0] fl_bmask;
 
   // xlat to rtrk: load lines
-  wire                         ld_valid;
-  wire                         ld_ready;
-  wire [     `OJV_TAG_W-1:0]   ld_tag;
-  wire [         LINE_W-1:0]   ld_line;
-  wire [          VLENB-1:0]   ld_bmask;
-  wire [    `OJV_ELEM_W-1:0]   ld_elem;
-  wire [    `OJV_PREG_W-1:0]   ld_reg;
-  wire [          ROT_W-1:0]   ld_rot;
+  wire                       ld_valid;
+  wire                       ld_ready;
+  wire [     `OJV_TAG_W-1:0] ld_tag;
+  wire [         LINE_W-1:0] ld_line;
+  wire [          VLENB-1:0] ld_bmask;
+  wire [    `OJV_ELEM_W-1:0] ld_elem;
+  wire [    `OJV_PREG_W-1:0] ld_reg;
+  wire [          ROT_W-1:0] ld_rot;
 
   // xlat to wb: line ledger
-  wire                         wbe_issue_valid;
-  wire [     `OJV_TAG_W-1:0]   wbe_issue_tag;
-  wire                         wbe_end_valid;
-  wire [     `OJV_TAG_W-1:0]   wbe_end_tag;
-  wire                         wbe_end_fof;
-  wire                         wbe_end_err;
-  wire [    `OJV_ELEM_W-1:0]   wbe_end_elem;
-  wire [   `OJV_CAUSE_W-1:0]   wbe_end_cause;
+  wire                       wbe_issue_valid;
+  wire [     `OJV_TAG_W-1:0] wbe_issue_tag;
+  wire                       wbe_end_valid;
+  wire [     `OJV_TAG_W-1:0] wbe_end_tag;
+  wire                       wbe_end_fof;
+  wire                       wbe_end_err;
+  wire [    `OJV_ELEM_W-1:0] wbe_end_elem;
+  wire [   `OJV_CAUSE_W-1:0] wbe_end_cause;
 
   // xlat to st: store lines
-  wire                         sl_valid;
-  wire                         sl_ready;
-  wire                         sl_end;
-  wire [          ENT_W-1:0]   sl_ent;
-  wire [         LINE_W-1:0]   sl_line;
-  wire [          VLENB-1:0]   sl_bmask;
-  wire [          REL_W-1:0]   sl_rel;
-  wire [          ROT_W-1:0]   sl_rot;
+  wire                       sl_valid;
+  wire                       sl_ready;
+  wire                       sl_end;
+  wire [          ENT_W-1:0] sl_ent;
+  wire [         LINE_W-1:0] sl_line;
+  wire [          VLENB-1:0] sl_bmask;
+  wire [          REL_W-1:0] sl_rel;
+  wire [          ROT_W-1:0] sl_rot;
 
   // rtrk and wb
-  wire                         rb_valid;
-  wire                         rb_ready;
-  wire [          RID_W-1:0]   rb_id;
-  wire [                1:0]   rb_resp;
-  wire                         rb_rd_en;
-  wire [          RID_W-1:0]   rb_rd_id;
-  wire [           VLEN-1:0]   rb_rd_data;
-  wire [     `OJV_TAG_W-1:0]   rb_rd_tag;
-  wire [          VLENB-1:0]   rb_rd_bmask;
-  wire [    `OJV_ELEM_W-1:0]   rb_rd_elem;
-  wire [    `OJV_PREG_W-1:0]   rb_rd_reg;
-  wire [          ROT_W-1:0]   rb_rd_rot;
-  wire [       NUM_RIDS-1:0]   rid_discard;
-  wire                         rid_free_valid;
-  wire [          RID_W-1:0]   rid_free_id;
+  wire                       rb_valid;
+  wire                       rb_ready;
+  wire [          RID_W-1:0] rb_id;
+  wire [                1:0] rb_resp;
+  wire                       rb_rd_en;
+  wire [          RID_W-1:0] rb_rd_id;
+  wire [           VLEN-1:0] rb_rd_data;
+  wire [     `OJV_TAG_W-1:0] rb_rd_tag;
+  wire [          VLENB-1:0] rb_rd_bmask;
+  wire [    `OJV_ELEM_W-1:0] rb_rd_elem;
+  wire [    `OJV_PREG_W-1:0] rb_rd_reg;
+  wire [          ROT_W-1:0] rb_rd_rot;
+  wire [       NUM_RIDS-1:0] rid_discard;
+  wire                       rid_free_valid;
+  wire [          RID_W-1:0] rid_free_id;
 
   // Error reporting
-  wire                         werr_valid;
-  wire [                3:0]   werr_cause;
-  wire [         LINE_W-1:0]   werr_line;
-  wire [                15:0]  rd_wdog_limit;
-  wire [                15:0]  wr_wdog_limit;
+  wire                       werr_valid;
+  wire [                3:0] werr_cause;
+  wire [         LINE_W-1:0] werr_line;
+  wire [               15:0] rd_wdog_limit;
+  wire [               15:0] wr_wdog_limit;
 
   // Idle and fence
-  wire                         disp_idle;
-  wire                         ord_idle;
-  wire                         xlat_idle;
-  wire                         rtrk_idle;
-  wire                         wb_idle;
-  wire                         st_idle;
-  wire                         fence_fire;
+  wire                       disp_idle;
+  wire                       ord_idle;
+  wire                       xlat_idle;
+  wire                       rtrk_idle;
+  wire                       wb_idle;
+  wire                       st_idle;
+  wire                       fence_fire;
 
   assign s_fence_ready = rst_n & disp_idle & ord_idle & xlat_idle & rtrk_idle & wb_idle & st_idle;
   assign fence_fire    = s_fence_valid & s_fence_ready;
@@ -740,42 +740,42 @@ module ojv_lsu #(
   );
 
   ojv_cpl_arb u_cpl_arb (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .kill_valid   (kill_valid),
-      .kill_mask    (kill_mask),
-      .kill_now_mask(kill_now_mask),
-      .a_valid      (dcpl_valid),
-      .a_ready      (dcpl_ready),
-      .a_tag        (dcpl_tag),
-      .a_trap       (dcpl_trap),
-      .a_cause      (dcpl_cause),
-      .a_vstart     (dcpl_vstart),
-      .a_vl_valid   (1'b0),
-      .a_vl         ({`OJV_ELEM_W{1'b0}}),
-      .b_valid      (ocpl_valid),
-      .b_ready      (ocpl_ready),
-      .b_tag        (ocpl_tag),
-      .b_trap       (ocpl_trap),
-      .b_cause      (ocpl_cause),
-      .b_vstart     (ocpl_vstart),
-      .b_vl_valid   (1'b0),
-      .b_vl         ({`OJV_ELEM_W{1'b0}}),
-      .c_valid      (wcpl_valid),
-      .c_ready      (wcpl_ready),
-      .c_tag        (wcpl_tag),
-      .c_trap       (wcpl_trap),
-      .c_cause      (wcpl_cause),
-      .c_vstart     (wcpl_vstart),
-      .c_vl_valid   (wcpl_vl_valid),
-      .c_vl         (wcpl_vl),
-      .m_cpl_valid  (m_cpl_valid),
-      .m_cpl_tag    (m_cpl_tag),
-      .m_cpl_trap   (m_cpl_trap),
-      .m_cpl_cause  (m_cpl_cause),
-      .m_cpl_vstart (m_cpl_vstart),
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .kill_valid    (kill_valid),
+      .kill_mask     (kill_mask),
+      .kill_now_mask (kill_now_mask),
+      .a_valid       (dcpl_valid),
+      .a_ready       (dcpl_ready),
+      .a_tag         (dcpl_tag),
+      .a_trap        (dcpl_trap),
+      .a_cause       (dcpl_cause),
+      .a_vstart      (dcpl_vstart),
+      .a_vl_valid    (1'b0),
+      .a_vl          ({`OJV_ELEM_W{1'b0}}),
+      .b_valid       (ocpl_valid),
+      .b_ready       (ocpl_ready),
+      .b_tag         (ocpl_tag),
+      .b_trap        (ocpl_trap),
+      .b_cause       (ocpl_cause),
+      .b_vstart      (ocpl_vstart),
+      .b_vl_valid    (1'b0),
+      .b_vl          ({`OJV_ELEM_W{1'b0}}),
+      .c_valid       (wcpl_valid),
+      .c_ready       (wcpl_ready),
+      .c_tag         (wcpl_tag),
+      .c_trap        (wcpl_trap),
+      .c_cause       (wcpl_cause),
+      .c_vstart      (wcpl_vstart),
+      .c_vl_valid    (wcpl_vl_valid),
+      .c_vl          (wcpl_vl),
+      .m_cpl_valid   (m_cpl_valid),
+      .m_cpl_tag     (m_cpl_tag),
+      .m_cpl_trap    (m_cpl_trap),
+      .m_cpl_cause   (m_cpl_cause),
+      .m_cpl_vstart  (m_cpl_vstart),
       .m_cpl_vl_valid(m_cpl_vl_valid),
-      .m_cpl_vl     (m_cpl_vl)
+      .m_cpl_vl      (m_cpl_vl)
   );
 
 endmodule

@@ -589,6 +589,15 @@ task automatic test_apb_regs();
   u_apb.read(12'h008, data, slverr);
   if (data[15:0] != 16'h0345) fail($sformatf("RD_WDOG reads %h after writing 345", data));
   u_apb.write(12'h008, 32'h1000, slverr);
+  u_apb.write(12'h00C, 32'h0000_0678, slverr);
+  u_apb.read(12'h00C, data, slverr);
+  if (data[15:0] != 16'h0678) fail($sformatf("WR_WDOG reads %h after writing 678", data));
+  u_apb.write(12'h00C, 32'h1000, slverr);
+  // A pop of the empty log and counter clears leave every status at zero
+  u_apb.write(12'h040, 32'h0, slverr);
+  u_apb.write(12'h020, 32'h0, slverr);
+  u_apb.write(12'h024, 32'h0, slverr);
+  u_apb.write(12'h028, 32'h0, slverr);
   foreach (zero_regs[i]) begin
     u_apb.read(zero_regs[i], data, slverr);
     if (data != 0 || slverr)

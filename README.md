@@ -57,6 +57,7 @@ runs, in order:
 | `make test` | the unit testbenches of agu, rtrk and st, then every top-level test of `dv/tests/list.txt` against the reference model, with the performance tests |
 | `make formal` | bounded SymbiYosys proofs of the read-ID lifecycle, kill drain and load completion at VLEN 128 with four read IDs |
 | `make coverage` | line, branch and cover-point coverage of the RTL over the same runs as `make test` |
+| `make mutants` | the 29 one-line deliberate test bugs of `dv/mutants/table.tsv`, each applied to a copy of the RTL and run against the test that must catch it |
 
 `make model` runs the two Murphi protocol models outside CI (it needs the `rumur` package). `.ci/run` installs what the flow needs and calls `make ci`.
 
@@ -77,6 +78,7 @@ runs, in order:
 | LMUL-8 `vle64` stream, base 64m + 8 | 0.9 lines/cycle | 0.927 | `make test` (`perf_vle64_misaligned`) |
 | LMUL-8 `vse64` stream, line-aligned base | 0.9 lines/cycle | 0.961 | `make test` (`perf_vse64_aligned`) |
 | LMUL-8 `vse64` stream, base 64m + 8 | 0.9 lines/cycle | 0.977 | `make test` (`perf_vse64_misaligned`) |
+| Coverage of the RTL, line / branch | 90% | 98.4% / 99.0% | `make coverage` |
 
 The streams run 96 ops under a 60-cycle read latency, a 20-cycle write response, no backpressure, a TLB that answers in 2 cycles and a core that commits each op as soon as it is done. Lines per cycle count the R (or W) beats from the first AR (or AW) to the last R (or B).
 
@@ -86,6 +88,7 @@ The gather targets and the kill-to-dispatch figure under 64 outstanding reads ar
 
 - Strided, indexed and segment accesses are not built; they complete as illegal instructions. The gather throughput targets are therefore not measured.
 - The read watchdog, the write watchdog, SECDED on the reassembly and store buffers, and the corrected-error counters are not built. The tests `read_timeout` and `late_fault_after_timeout` fail for this reason and are listed in `dv/tests/known_issues.txt`.
-- Coverage collection and formal proofs are not part of `make ci` yet.
+- The formal proofs are bounded (depths 12 to 26 at VLEN 128, four read IDs and four tags) and cover only the read tracker and writeback.
+- Coverage counts Verilator's line and branch points; continuous assignments without `?:` (most of the decode in `ojv_disp`) carry no point, and expression and toggle coverage are not collected.
 - Spike is not served by this machine's package registries, so the Spike co-simulation of the requirements is not built; the nearest served ISS with RVV has not been set up either.
 - Synthesis, timing and layout have not been run.
