@@ -39,7 +39,7 @@ No point is excluded. An exclusion goes in ``dv/coverage_waivers.txt``, one per 
 Results
 -------
 
-The figures below come from one run of ``make coverage`` on 8 cores. It merged 86 runs (83 top-level runs and the three unit testbenches). The known issues ``read_timeout`` and ``late_fault_after_timeout`` were left out, and so was ``kill_inflight``, which reached the 300 s time limit in the tree that was measured, so the target failed. The run took 444 s: 135 s for the four builds, which run side by side, and 300 s for the runs, nearly all of it spent waiting on ``kill_inflight``. The passing runs used 242 s of processor time between them.
+The figures below come from the ``make coverage`` step of one ``make ci`` run in a clean clone on 8 cores. It merged 88 runs, the passing top-level runs of ``dv/tests/list.txt`` and the three unit testbenches; the known issues ``read_timeout`` and ``late_fault_after_timeout`` were left out. The step took 143 s in all, builds included.
 
 .. list-table::
    :header-rows: 1
@@ -96,14 +96,14 @@ The figures below come from one run of ``make coverage`` on 8 cores. It merged 8
      - 100.0% (9/9)
      - 100.0% (18/18)
    * - ``ojv_regs.v``
-     - 86.7% (26/30)
-     - 94.4% (17/18)
+     - 100.0% (30/30)
+     - 100.0% (18/18)
    * - ``ojv_agu.v``, ``ojv_st.v``, ``ojv_lsu.v``
      - no points
      - no points
    * - Total
-     - 98.4% (249/253)
-     - 99.0% (576/582)
+     - 100.0% (253/253)
+     - 99.1% (577/582)
 
 Both totals are above the 90% target, and every cover point was hit. Note that these figures cover only the parts that are built. Strided, indexed and segment ops, SECDED and the watchdogs are not in the RTL yet, so they neither add points nor miss them.
 
@@ -115,12 +115,6 @@ Points not hit
 
    * - Point
      - What it needs
-   * - ``ojv_regs.v:184``
-     - an APB write of the write-watchdog limit. ``apb_regs`` writes only the read-watchdog limit, and the write watchdog is not built.
-   * - ``ojv_regs.v:187-189``
-     - APB writes that clear the three corrected-error counters, which stay at zero until SECDED is built
-   * - ``ojv_regs.v:190``
-     - a pop of the error log while it is empty
    * - ``ojv_fifo.v:44``, ``ojv_fifo.v:47``
      - pointer wrap in the error-log FIFO (46 bits by 4 entries), that is, a run that logs four write errors
    * - ``ojv_wb.v:499``, ``ojv_wb.v:500``
@@ -128,7 +122,7 @@ Points not hit
    * - ``ojv_xlat.v:556``
      - a store line that faults and is not the last line of its pass. Store lines reach the line port only in a perform pass, where a fault breaks the TLB contract of the architecture (Contracts with the neighbors), and the TLB model keeps that contract.
 
-``ojv_regs.v`` is the only file below 90% of its lines. Its misses are register accesses that ``apb_regs`` does not make, so a few more APB accesses in that test would close them.
+A first run missed four lines of ``ojv_regs.v`` (the write-watchdog limit write, the three counter clears and a pop of the empty log); ``apb_regs`` now makes those accesses. The figures above are from the ``make ci`` run in a clean clone that followed.
 
 Cover points
 ------------
@@ -149,10 +143,10 @@ Every ``cover property`` in the bound checkers is counted with ``--coverage-user
      - 529
    * - ``ojv_agu_chk``
      - ``c_kill_item``
-     - 708
+     - 739
    * - ``ojv_agu_chk``
      - ``c_back_to_back``
-     - 23781
+     - 23980
    * - ``ojv_agu_chk``
      - ``c_fill_wait``
      - 1443
@@ -179,6 +173,6 @@ Every ``cover property`` in the bound checkers is counted with ``--coverage-user
      - 39
    * - ``ojv_xlat_chk``
      - ``c_kill_waiting``
-     - 3340
+     - 3348
 
 The port-A contention point counts contention between the AGU's prefetch and st's capture of mask registers only, because indexed ops are not built. The test plan's case of a gather contending with a masked or indexed store is still open.
