@@ -128,3 +128,26 @@ The Murphi models (see Protocol model) found no violation of the design rules, b
      - wrong result
      - A store's checked range holds younger loads until the store leaves ord, which is after its last B.
      - top-level tests ``store_trap_partial_load`` and ``store_trap_partial_load_alias``
+
+Later changes
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - ID
+     - Change and the case worked through it
+     - Severity found
+     - Outcome
+     - Covered by
+   * - L1
+     - A contiguous store returns its whole slot reservation at the first slot read of its perform pass, and each slot is free once read, so the next store is admitted and captures while the previous one performs. Cases worked through: the performing store traps and reads fewer slots (the rest are freed at its pass end); a killed store (never in a perform pass, so never released early); the next store's capture waiting for physical slots while the performing store's reads go on (the read port and the perform pass never wait for capture, so no deadlock); a misaligned store, whose slot is held in the carry register after its one read.
+     - none
+     - adopted; the LMUL-8 ``vse64`` stream went from 0.809 to 0.961 lines per cycle
+     - ``perf_vse64_aligned``, ``perf_vse64_misaligned``, the st unit testbench and its slot-conservation assertion, the random tests
+   * - L2
+     - A load whose page check faults gets no range for that page. Case: a younger load overlaps an older store only on a page that faults for the load. Its lines on that page fault again in its own pass, because the TLB answers the same until a fence and a fence needs an empty LSU, so no byte of that page is read.
+     - none
+     - adopted
+     - ``page_fault_second`` and the random fault tests, with older stores in flight
