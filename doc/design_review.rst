@@ -150,4 +150,4 @@ Later changes
      - A load whose page check faults gets no range for that page. Case: a younger load overlaps an older store only on a page that faults for the load. Its lines on that page fault again in its own pass, because the TLB answers the same until a fence and a fence needs an empty LSU, so no byte of that page is read.
      - none
      - adopted
-     - ``page_fault_second`` and the random fault tests, with older stores in flight
+     - the random fault tests, which mix stores, loads and faulting pages; no directed test isolates this case yet
