@@ -244,21 +244,21 @@ The table below gives the result of every row with all eight units listed. It co
      - cycle watchdog
    * - M25
      - st
-     - ``ojv_st_cap.v:507``
+     - ``ojv_st_cap.v:505``
      - control
      - ``unit:st``
      - killed
      - testbench compare
    * - M26
      - st
-     - ``ojv_st_cap.v:487``
+     - ``ojv_st_cap.v:485``
      - control
      - ``unit:st``
      - killed
      - assertion ``a_slots_conserved``
    * - M27
      - st
-     - ``ojv_st_cap.v:495``
+     - ``ojv_st_cap.v:493``
      - data
      - ``unit:st``
      - killed
@@ -292,7 +292,7 @@ Rows that left the table
 
 ``M04`` (``rtl/ojv_disp.v`` line 175, ``i = i + 1`` to ``i = i - 1`` in the kill-mask loop) does not build. slang stops with ``rtl/ojv_disp.v:175:5: error: unroll limit of 4000 exhausted``, and Yosys elaboration fails the same way. Verilator accepted it, and the simulation then looped inside one evaluation until the wall-clock limit, so the slang step was added to every mutant build.
 
-The store-slot change moved the lines of ``M25``, ``M26`` and ``M27`` in ``rtl/ojv_st_cap.v`` to 507, 487 and 495. Their text is unchanged, so only the line numbers were updated.
+The store-slot change moved the lines of ``M25``, ``M26`` and ``M27`` in ``rtl/ojv_st_cap.v``; they are now 505, 485 and 493. Their text is unchanged, so only the line numbers were updated.
 
 Survivors
 ---------

@@ -74,14 +74,22 @@ module ojv_cpl_arb (
   wire [`OJV_TAG_W-1:0] out_tag;
   wire                  out_killed;
 
-  assign a_rec  = {a_tag, a_trap, a_cause, a_vstart, a_vl_valid, a_vl};
-  assign b_rec  = {b_tag, b_trap, b_cause, b_vstart, b_vl_valid, b_vl};
-  assign c_rec  = {c_tag, c_trap, c_cause, c_vstart, c_vl_valid, c_vl};
+  assign a_rec = {a_tag, a_trap, a_cause, a_vstart, a_vl_valid, a_vl};
+  assign b_rec = {b_tag, b_trap, b_cause, b_vstart, b_vl_valid, b_vl};
+  assign c_rec = {c_tag, c_trap, c_cause, c_vstart, c_vl_valid, c_vl};
+
+  // Killed in this cycle or by the kill of the previous cycle
+  function automatic killed;
+    input [`OJV_TAG_W-1:0] tag;
+    begin
+      killed = kill_now_mask[tag] | (kill_valid & kill_mask[tag]);
+    end
+  endfunction
 
   // A source may still offer a killed completion for a cycle or two
-  assign a_live = a_valid & ~kill_now_mask[a_tag] & ~(kill_valid & kill_mask[a_tag]);
-  assign b_live = b_valid & ~kill_now_mask[b_tag] & ~(kill_valid & kill_mask[b_tag]);
-  assign c_live = c_valid & ~kill_now_mask[c_tag] & ~(kill_valid & kill_mask[c_tag]);
+  assign a_live = a_valid & ~killed(a_tag);
+  assign b_live = b_valid & ~killed(b_tag);
+  assign c_live = c_valid & ~killed(c_tag);
 
   // Round-robin grant, the source after the last winner first
   always @* begin
@@ -141,7 +149,7 @@ module ojv_cpl_arb (
 
   // Kill filter
   assign out_tag = out_rec_reg[REC_W-1-:`OJV_TAG_W];
-  assign out_killed = kill_now_mask[out_tag] | (kill_valid & kill_mask[out_tag]);
+  assign out_killed = killed(out_tag);
 
   assign m_cpl_valid = rst_n & out_valid_reg & ~out_killed;
   assign {m_cpl_tag, m_cpl_trap, m_cpl_cause, m_cpl_vstart, m_cpl_vl_valid, m_cpl_vl} = out_rec_reg;

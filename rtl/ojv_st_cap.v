@@ -252,7 +252,6 @@ module ojv_st_cap #(
   reg     [                NUM_OPS-1:0] killed;
   reg     [                NUM_OPS-1:0] release_set;
   reg                                   early_free;
-  reg                                   early_resv;
   reg     [                NUM_OPS-1:0] data_cand;
   reg     [                NUM_OPS-1:0] img_cand;
   reg     [                NUM_OPS-1:0] done_cand;
@@ -324,7 +323,6 @@ module ojv_st_cap #(
     // and its pass cannot stall on capture, so the next store may reserve now
     // and capture into the slots as they come free.
     early_free = rd_free_valid & contig_reg[rd_free_ent] & ~release_set[rd_free_ent];
-    early_resv = early_free & (resv_slots_reg[rd_free_ent*CNT_W+:CNT_W] != {CNT_W{1'b0}});
 
     for (i = 0; i < NUM_OPS; i = i + 1) begin
       data_cand[i] = (data_left_reg[i*CNT_W+:CNT_W] != {CNT_W{1'b0}}) & ~killed[i];
@@ -371,7 +369,7 @@ module ojv_st_cap #(
       end
     end
 
-    slots_back = early_resv ?
+    slots_back = early_free ?
         {{(SCNT_W - CNT_W) {1'b0}}, resv_slots_reg[rd_free_ent*CNT_W+:CNT_W]} : {SCNT_W{1'b0}};
     imgs_back = {ICNT_W{1'b0}};
     for (i = 0; i < NUM_OPS; i = i + 1) begin
@@ -479,7 +477,7 @@ module ojv_st_cap #(
     end
     if (early_free) begin
       free_slots_next[rd_free_slot] = 1'b1;
-      own_slots_next[rd_free_ent*NUM_SLOTS+{27'd0, rd_free_slot}] = 1'b0;
+      own_slots_next[rd_free_ent*NUM_SLOTS+rd_free_slot] = 1'b0;
       resv_slots_next[rd_free_ent*CNT_W+:CNT_W] = {CNT_W{1'b0}};
     end
 
