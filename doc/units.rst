@@ -103,10 +103,64 @@ Fields that an item's kind does not use are don't-care: ``lq_ppn`` and ``lq_rel`
 
 Every pass ends with exactly one item that has ``lq_last`` set; it is a line item, or an end item when the last line had no active byte or the pass was cut short. A load pass that gets ``abort_valid`` with its tag from ``xlat`` stops generating and emits its end item unless it already has. ``abort_*`` applies only to load and check passes.
 
+Element-list lines
+------------------
+
+Strided, indexed and segment ops (every op with ``MOP`` other than unit-stride, and unit-stride ops with ``NF`` above 0 other than whole-register ops) are *list ops*. Their lines are built by the AGU's element engine and carry a piece list instead of ``lq_rot``/``lq_reg`` placement. Unit-stride ops with ``NF`` = 0, whole-register and mask ops stay with the contiguous engine and its fields, unchanged.
+
+A field element is field ``f`` (0 to ``NF``) of segment ``i``. Its virtual address is
+
+- unit-stride segment: ``BASE + (i x (NF + 1) + f) << EEW``;
+- strided: ``BASE + i x STRIDE + (f << EEW)``, with ``STRIDE`` taken as a signed 64-bit value (zero and negative strides are legal);
+- indexed: ``BASE + zext(index[i]) + (f << EEW)``, where ``index[i]`` is element ``i`` of the index group (``IEEW`` bytes, at ``VS2`` + ((i << IEEW) >> 6), register byte (i << IEEW) mod 64), zero-extended to 64 bits; all adds wrap at 64 bits.
+
+Its register bytes are ``EEW`` bytes in register ``VD + rel`` from byte ``rby``, where ``rel = (f << DEMUL) + ((i << EEW) >> 6)`` and ``rby = (i << EEW) mod 64``. A field element whose bytes cross a 64-byte line boundary is split into two *pieces*, one per line; every other field element is one piece. Field elements are walked in segment order and, within a segment, in field order; segments below ``VSTART``, at or above the pass limit (``EVL`` for loads and check passes, ``nxt_limit`` for perform passes) and masked-off segments (``VM`` = 0 and mask bit ``i`` clear) have no pieces.
+
+A piece is ``OJV_PC_W`` bits (``rtl/ojv_defs.vh``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``VALID``
+     - the piece is used; unused pieces are all zero
+   * - ``OFF``
+     - line byte of the piece's first byte
+   * - ``LEN``
+     - piece length in bytes minus one (1 to 8 bytes, never past the line end)
+   * - ``REL``
+     - register within the op's data group (0 to 7)
+   * - ``RBY``
+     - register byte of the piece's first byte
+   * - ``ELEM``
+     - segment index ``i``
+
+A list line item has ``lq_list`` set and up to ``OJV_PIECES`` = 8 pieces in ``lq_pieces``, valid pieces first, in walk order (ascending ``ELEM``, then field order). Several pieces may share bytes of the line (two indices that hit one address); a store applies them in piece order, so the later piece, which is the higher element, wins. ``lq_bmask`` is the OR of the pieces' byte ranges, ``lq_elem`` the ``ELEM`` of the first piece, ``lq_reg`` the group base ``VD`` (``lq_rel`` and ``lq_rot`` are don't-care). ``lq_ord`` is set on every line item of an ordered indexed op.
+
+Coalescing forms line items from the piece stream. For strided, segment and ordered indexed ops, consecutive pieces that fall in the same line join one item (a run) until it holds 8 pieces. For unordered indexed ops the coalescer also merges across a window of 8 consecutive segment indices (``i >> 3`` equal) with up to four open lines: a piece joins the open line with the same address, opens a new one while fewer than four are open, and otherwise closes the oldest open line first. All open lines are closed at the end of a window and at the end of the pass. Items leave in the order in which their lines were opened, which is the order of their lowest element, so the first translation fault of a pass is still its lowest faulting element.
+
+Ordered indexed lines are issued one at a time: ``rtrk`` holds the AR of an ``ld_ord`` line until every earlier ``ld_ord`` read has had its R beat, and ``st`` holds the AW of an ``sl_ord`` line until every earlier ``sl_ord`` write has had its B response. Together with the in-order line stream this issues each line of an ordered op only after the previous line's response.
+
+The load path carries the piece list unchanged: ``xlat`` passes ``lq_list``, ``lq_ord`` and ``lq_pieces`` to ``rtrk`` as ``ld_list``, ``ld_ord``, ``ld_pieces``; ``rtrk`` stores ``ld_list`` and ``ld_pieces`` in the read descriptor and gives them to ``wb`` as ``rb_rd_list``, ``rb_rd_pieces``. ``wb`` writes piece bytes ``OFF`` .. ``OFF + LEN`` of the line to register ``rb_rd_reg + REL`` from byte ``RBY``, one VRF write per register, taking up to four pieces per cycle; a line counts off when its last piece is written. A read error binds to ``rb_rd_elem``, the lowest element of the line.
+
+List loads are *wide* in ``ord``: they are held until every older store has left the op table. The contiguous range logic and the page pre-check apply only to contiguous loads.
+
+Agnostic fills of list loads are produced by the element engine in the same form as the contiguous engine's: one fill per data register with agnostic bytes, where register ``VD + r`` holds field ``r >> DEMUL`` for segments ``((r mod 2^DEMUL) x 64) >> EEW`` onward, and bytes past ``EVL`` (tail, ``VTA``) or of masked-off segments (``VMA``) are agnostic.
+
+Inside the AGU, the element engine (``ojv_agu_elem``) hands pieces to the coalescer (``ojv_agu_coal``) on a *piece stream*, one beat per cycle with ``ps_valid``/``ps_ready``. A beat carries the pass header (``ps_ent``, ``ps_tag``, ``ps_kind`` = ``OJV_ITEM_LOAD`` or ``OJV_ITEM_STORE``, ``ps_fof``, ``ps_ord``, ``ps_window`` for unordered indexed coalescing, ``ps_reg`` = ``VD``) and up to four pieces in walk order, each with its valid bit in ``ps_pvalid``, its line address (virtual address bits 63 to 6) in ``ps_line`` and its fields in ``ps_piece``. ``ps_last`` marks the pass's last beat, which may carry no piece. The engine sends ``ps_last`` only after every fill of the pass has been accepted by ``wb``. The coalescer turns a pass's beats into line items and sends exactly one item with ``lq_last`` per pass: its last line, or an end item when no line is left. Both stop at once for a killed entry or tag. After an ``abort`` from ``xlat`` the engine stops walking and sends a ``ps_last`` beat with no piece; the coalescer may drop the pass's open lines, because each of them holds only elements above the faulting one.
+
+The AGU top runs one pass at a time. A pass is taken by the contiguous engine or the element engine according to its op, and it is not started while the other engine still has items of an earlier pass to send, so the items of one pass stay consecutive on the line stream.
+
+Destination restore of indexed loads
+------------------------------------
+
+At the start of every indexed load pass the AGU sends ``ri_valid`` with ``ri_tag``, ``ri_vd``, ``ri_vdold``, ``ri_eew``, ``ri_demul``, ``ri_nregs``; ``wb`` keeps them per tag. When such a load is about to complete with a trap at element ``e`` (not a fault-only-first trim), ``wb`` first raises ``rs_req_valid`` with ``rs_req_tag``, ``rs_req_elem``, ``rs_req_vd``, ``rs_req_vdold``, ``rs_req_eew``, ``rs_req_demul``, ``rs_req_nregs`` and waits for ``rs_req_ready``. The AGU takes the request between passes (before naming a new pass), reads ``VDOLD + r`` for ``r`` = 0 to ``NREGS - 1`` through port A and sends exactly ``NREGS`` restore fills, ``fl_restore`` set, with ``fl_data`` the register read and ``fl_bmask`` the bytes of field elements at and above ``e`` in register ``VD + r`` (bytes from ``(e << EEW) - ((r mod 2^DEMUL) x 64)`` onward, clipped to 0 and 64, possibly none). ``wb`` writes each restore fill and completes the load with its trap after the last one. A kill of the tag drops the request, the remaining restore fills and the completion.
+
 Fills (agu to wb)
 -----------------
 
-``fl_valid``/``fl_ready``, ``fl_tag``, ``fl_reg``, ``fl_bmask``: write all ones into the bytes ``fl_bmask`` of register ``fl_reg``. The AGU emits one fill per destination register that has agnostic bytes (masked-off with ``VMA`` or tail with ``VTA``). It emits the pass's last line-stream item only after every fill of the pass has been accepted, so ``wb`` counts a fill before it can see the pass end.
+``fl_valid``/``fl_ready``, ``fl_tag``, ``fl_reg``, ``fl_bmask``, ``fl_restore``, ``fl_data``: write ``fl_data`` into the bytes ``fl_bmask`` of register ``fl_reg``. ``fl_data`` is all ones for an agnostic fill; a restore fill (``fl_restore`` set) carries the old register value and is counted by the restore, not by the line count. The AGU emits one fill per destination register that has agnostic bytes (masked-off with ``VMA`` or tail with ``VTA``). It emits the pass's last line-stream item only after every fill of the pass has been accepted, so ``wb`` counts a fill before it can see the pass end.
 
 xlat outputs
 ------------

@@ -49,6 +49,18 @@
 `define OJV_ITEM_LOAD_END 2'd2
 `define OJV_ITEM_STORE_END 2'd3
 
+// Piece list of an element-list line: OJV_PIECES pieces of OJV_PC_W bits,
+// piece k at bits [k*OJV_PC_W +: OJV_PC_W]
+`define OJV_PIECES 8
+`define OJV_PC_VALID 0
+`define OJV_PC_OFF 6:1
+`define OJV_PC_LEN 9:7
+`define OJV_PC_REL 12:10
+`define OJV_PC_RBY 18:13
+`define OJV_PC_ELEM 28:19
+`define OJV_PC_W 29
+`define OJV_PCS_W 232
+
 // Read descriptor kinds
 `define OJV_DESC_CONTIG 2'd0
 `define OJV_DESC_STRIDED 2'd1
