@@ -237,6 +237,9 @@ module ojv_lsu #(
   wire [    `OJV_PREG_W-1:0] lq_reg;
   wire [          REL_W-1:0] lq_rel;
   wire [          ROT_W-1:0] lq_rot;
+  wire                       lq_list;
+  wire                       lq_ord;
+  wire [     `OJV_PCS_W-1:0] lq_pieces;
   wire                       abort_valid;
   wire [     `OJV_TAG_W-1:0] abort_tag;
 
@@ -256,6 +259,9 @@ module ojv_lsu #(
   wire [    `OJV_ELEM_W-1:0] ld_elem;
   wire [    `OJV_PREG_W-1:0] ld_reg;
   wire [          ROT_W-1:0] ld_rot;
+  wire                       ld_list;
+  wire                       ld_ord;
+  wire [     `OJV_PCS_W-1:0] ld_pieces;
 
   // xlat to wb: line ledger
   wire                       wbe_issue_valid;
@@ -276,6 +282,9 @@ module ojv_lsu #(
   wire [          VLENB-1:0] sl_bmask;
   wire [          REL_W-1:0] sl_rel;
   wire [          ROT_W-1:0] sl_rot;
+  wire                       sl_list;
+  wire                       sl_ord;
+  wire [     `OJV_PCS_W-1:0] sl_pieces;
 
   // rtrk and wb
   wire                       rb_valid;
@@ -309,6 +318,15 @@ module ojv_lsu #(
   wire                       wb_idle;
   wire                       st_idle;
   wire                       fence_fire;
+
+  // List lines: the contiguous engine sends none, and rtrk and st take no
+  // piece list yet
+  assign lq_list = 1'b0;
+  assign lq_ord = 1'b0;
+  assign lq_pieces = {`OJV_PCS_W{1'b0}};
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire list_unused = ld_list | ld_ord | (|ld_pieces) | sl_list | sl_ord | (|sl_pieces);
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign s_fence_ready = rst_n & disp_idle & ord_idle & xlat_idle & rtrk_idle & wb_idle & st_idle;
   assign fence_fire    = s_fence_valid & s_fence_ready;
@@ -498,6 +516,9 @@ module ojv_lsu #(
       .lq_reg         (lq_reg),
       .lq_rel         (lq_rel),
       .lq_rot         (lq_rot),
+      .lq_list        (lq_list),
+      .lq_ord         (lq_ord),
+      .lq_pieces      (lq_pieces),
       .abort_valid    (abort_valid),
       .abort_tag      (abort_tag),
       .chk_req_valid  (chk_req_valid),
@@ -525,6 +546,9 @@ module ojv_lsu #(
       .ld_elem        (ld_elem),
       .ld_reg         (ld_reg),
       .ld_rot         (ld_rot),
+      .ld_list        (ld_list),
+      .ld_ord         (ld_ord),
+      .ld_pieces      (ld_pieces),
       .wbe_issue_valid(wbe_issue_valid),
       .wbe_issue_tag  (wbe_issue_tag),
       .wbe_end_valid  (wbe_end_valid),
@@ -541,6 +565,9 @@ module ojv_lsu #(
       .sl_bmask       (sl_bmask),
       .sl_rel         (sl_rel),
       .sl_rot         (sl_rot),
+      .sl_list        (sl_list),
+      .sl_ord         (sl_ord),
+      .sl_pieces      (sl_pieces),
       .idle           (xlat_idle)
   );
 

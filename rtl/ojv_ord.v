@@ -307,7 +307,9 @@ module ojv_ord #(
   wire [OP_W-1:0] in_rec = op_rec;
   wire [TAG_W-1:0] in_tag = in_rec[`OJV_OP_TAG];
   wire in_store = in_rec[`OJV_OP_STORE];
-  wire in_wide = (in_rec[`OJV_OP_MOP] != `OJV_MOP_UNIT);
+  // List ops (strided, indexed, segments) are wide
+  wire in_wide = (in_rec[`OJV_OP_MOP] != `OJV_MOP_UNIT) |
+      ((in_rec[`OJV_OP_NF] != 3'd0) & (in_rec[`OJV_OP_UMOP] != `OJV_UMOP_WHOLE));
   wire [1:0] in_eew = in_rec[`OJV_OP_EEW];
   wire [ELEM_W-1:0] in_evl = in_rec[`OJV_OP_EVL];
   wire [ELEM_W-1:0] in_vstart = in_rec[`OJV_OP_VSTART];

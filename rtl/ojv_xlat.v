@@ -44,6 +44,9 @@ module ojv_xlat #(
     input  wire [    `OJV_PREG_W-1:0] lq_reg,
     input  wire [                3:0] lq_rel,
     input  wire [ $clog2(VLEN/8)-1:0] lq_rot,
+    input  wire                       lq_list,
+    input  wire                       lq_ord,
+    input  wire [     `OJV_PCS_W-1:0] lq_pieces,
     output wire                       abort_valid,
     output wire [     `OJV_TAG_W-1:0] abort_tag,
 
@@ -77,6 +80,9 @@ module ojv_xlat #(
     output wire [        `OJV_ELEM_W-1:0] ld_elem,
     output wire [        `OJV_PREG_W-1:0] ld_reg,
     output wire [     $clog2(VLEN/8)-1:0] ld_rot,
+    output wire                           ld_list,
+    output wire                           ld_ord,
+    output wire [         `OJV_PCS_W-1:0] ld_pieces,
 
     // Line ledger to wb
     output wire                    wbe_issue_valid,
@@ -97,6 +103,9 @@ module ojv_xlat #(
     output wire [             VLEN/8-1:0] sl_bmask,
     output wire [                    3:0] sl_rel,
     output wire [     $clog2(VLEN/8)-1:0] sl_rot,
+    output wire                           sl_list,
+    output wire                           sl_ord,
+    output wire [         `OJV_PCS_W-1:0] sl_pieces,
 
     output wire idle
 );
@@ -150,6 +159,12 @@ module ojv_xlat #(
   reg     [       REL_W-1:0] in_line_rel_next;
   reg     [       ROT_W-1:0] in_line_rot_reg;
   reg     [       ROT_W-1:0] in_line_rot_next;
+  reg                        in_line_list_reg;
+  reg                        in_line_list_next;
+  reg                        in_line_ord_reg;
+  reg                        in_line_ord_next;
+  reg     [  `OJV_PCS_W-1:0] in_line_pieces_reg;
+  reg     [  `OJV_PCS_W-1:0] in_line_pieces_next;
 
   // Check input register
   reg                        in_chk_valid_reg;
@@ -178,25 +193,28 @@ module ojv_xlat #(
   reg     [  LINE_DEPTH-1:0] line_live_next;
   reg     [  LINE_DEPTH-1:0] line_wait_reg;
   reg     [  LINE_DEPTH-1:0] line_wait_next;
-  reg     [      MISS_W-1:0] line_idx_reg       [0:LINE_DEPTH-1];
-  reg     [      MISS_W-1:0] line_idx_next      [0:LINE_DEPTH-1];
-  reg     [             1:0] line_status_reg    [0:LINE_DEPTH-1];
-  reg     [             1:0] line_status_next   [0:LINE_DEPTH-1];
-  reg     [  `OJV_PPN_W-1:0] line_ppn_reg       [0:LINE_DEPTH-1];
-  reg     [  `OJV_PPN_W-1:0] line_ppn_next      [0:LINE_DEPTH-1];
+  reg     [      MISS_W-1:0] line_idx_reg        [0:LINE_DEPTH-1];
+  reg     [      MISS_W-1:0] line_idx_next       [0:LINE_DEPTH-1];
+  reg     [             1:0] line_status_reg     [0:LINE_DEPTH-1];
+  reg     [             1:0] line_status_next    [0:LINE_DEPTH-1];
+  reg     [  `OJV_PPN_W-1:0] line_ppn_reg        [0:LINE_DEPTH-1];
+  reg     [  `OJV_PPN_W-1:0] line_ppn_next       [0:LINE_DEPTH-1];
 
   // Line queue payload, written at the tail only
-  reg     [             1:0] line_kind_mem      [0:LINE_DEPTH-1];
-  reg                        line_last_mem      [0:LINE_DEPTH-1];
-  reg     [       ENT_W-1:0] line_ent_mem       [0:LINE_DEPTH-1];
-  reg     [  `OJV_TAG_W-1:0] line_tag_mem       [0:LINE_DEPTH-1];
-  reg                        line_fof_mem       [0:LINE_DEPTH-1];
-  reg     [      LIDX_W-1:0] line_lidx_mem      [0:LINE_DEPTH-1];
-  reg     [       VLENB-1:0] line_bmask_mem     [0:LINE_DEPTH-1];
-  reg     [ `OJV_ELEM_W-1:0] line_elem_mem      [0:LINE_DEPTH-1];
-  reg     [ `OJV_PREG_W-1:0] line_reg_mem       [0:LINE_DEPTH-1];
-  reg     [       REL_W-1:0] line_rel_mem       [0:LINE_DEPTH-1];
-  reg     [       ROT_W-1:0] line_rot_mem       [0:LINE_DEPTH-1];
+  reg     [             1:0] line_kind_mem       [0:LINE_DEPTH-1];
+  reg                        line_last_mem       [0:LINE_DEPTH-1];
+  reg     [       ENT_W-1:0] line_ent_mem        [0:LINE_DEPTH-1];
+  reg     [  `OJV_TAG_W-1:0] line_tag_mem        [0:LINE_DEPTH-1];
+  reg                        line_fof_mem        [0:LINE_DEPTH-1];
+  reg     [      LIDX_W-1:0] line_lidx_mem       [0:LINE_DEPTH-1];
+  reg     [       VLENB-1:0] line_bmask_mem      [0:LINE_DEPTH-1];
+  reg     [ `OJV_ELEM_W-1:0] line_elem_mem       [0:LINE_DEPTH-1];
+  reg     [ `OJV_PREG_W-1:0] line_reg_mem        [0:LINE_DEPTH-1];
+  reg     [       REL_W-1:0] line_rel_mem        [0:LINE_DEPTH-1];
+  reg     [       ROT_W-1:0] line_rot_mem        [0:LINE_DEPTH-1];
+  reg                        line_list_mem       [0:LINE_DEPTH-1];
+  reg                        line_ord_mem        [0:LINE_DEPTH-1];
+  reg     [  `OJV_PCS_W-1:0] line_pieces_mem     [0:LINE_DEPTH-1];
 
   // Check queue
   reg     [    CQ_PTR_W-1:0] chk_head_reg;
@@ -209,14 +227,14 @@ module ojv_xlat #(
   reg     [   CHK_DEPTH-1:0] chk_live_next;
   reg     [   CHK_DEPTH-1:0] chk_wait_reg;
   reg     [   CHK_DEPTH-1:0] chk_wait_next;
-  reg     [      MISS_W-1:0] chk_idx_reg        [ 0:CHK_DEPTH-1];
-  reg     [      MISS_W-1:0] chk_idx_next       [ 0:CHK_DEPTH-1];
-  reg     [             1:0] chk_status_reg     [ 0:CHK_DEPTH-1];
-  reg     [             1:0] chk_status_next    [ 0:CHK_DEPTH-1];
-  reg     [  `OJV_PPN_W-1:0] chk_ppn_reg        [ 0:CHK_DEPTH-1];
-  reg     [  `OJV_PPN_W-1:0] chk_ppn_next       [ 0:CHK_DEPTH-1];
-  reg     [       ENT_W-1:0] chk_ent_mem        [ 0:CHK_DEPTH-1];
-  reg                        chk_page_mem       [ 0:CHK_DEPTH-1];
+  reg     [      MISS_W-1:0] chk_idx_reg         [ 0:CHK_DEPTH-1];
+  reg     [      MISS_W-1:0] chk_idx_next        [ 0:CHK_DEPTH-1];
+  reg     [             1:0] chk_status_reg      [ 0:CHK_DEPTH-1];
+  reg     [             1:0] chk_status_next     [ 0:CHK_DEPTH-1];
+  reg     [  `OJV_PPN_W-1:0] chk_ppn_reg         [ 0:CHK_DEPTH-1];
+  reg     [  `OJV_PPN_W-1:0] chk_ppn_next        [ 0:CHK_DEPTH-1];
+  reg     [       ENT_W-1:0] chk_ent_mem         [ 0:CHK_DEPTH-1];
+  reg                        chk_page_mem        [ 0:CHK_DEPTH-1];
 
   // Pass fault state
   reg                        fault_valid_reg;
@@ -425,36 +443,42 @@ module ojv_xlat #(
 
   always @* begin
     in_line_valid_next = in_line_valid_reg && line_live && !line_go;
-    in_line_kind_next  = in_line_kind_reg;
-    in_line_last_next  = in_line_last_reg;
-    in_line_ent_next   = in_line_ent_reg;
-    in_line_tag_next   = in_line_tag_reg;
-    in_line_fof_next   = in_line_fof_reg;
-    in_line_vpn_next   = in_line_vpn_reg;
-    in_line_lidx_next  = in_line_lidx_reg;
-    in_line_pre_next   = in_line_pre_reg;
-    in_line_ppn_next   = in_line_ppn_reg;
+    in_line_kind_next = in_line_kind_reg;
+    in_line_last_next = in_line_last_reg;
+    in_line_ent_next = in_line_ent_reg;
+    in_line_tag_next = in_line_tag_reg;
+    in_line_fof_next = in_line_fof_reg;
+    in_line_vpn_next = in_line_vpn_reg;
+    in_line_lidx_next = in_line_lidx_reg;
+    in_line_pre_next = in_line_pre_reg;
+    in_line_ppn_next = in_line_ppn_reg;
     in_line_bmask_next = in_line_bmask_reg;
-    in_line_elem_next  = in_line_elem_reg;
-    in_line_reg_next   = in_line_reg_reg;
-    in_line_rel_next   = in_line_rel_reg;
-    in_line_rot_next   = in_line_rot_reg;
+    in_line_elem_next = in_line_elem_reg;
+    in_line_reg_next = in_line_reg_reg;
+    in_line_rel_next = in_line_rel_reg;
+    in_line_rot_next = in_line_rot_reg;
+    in_line_list_next = in_line_list_reg;
+    in_line_ord_next = in_line_ord_reg;
+    in_line_pieces_next = in_line_pieces_reg;
     if (accept_line) begin
       in_line_valid_next = 1'b1;
-      in_line_kind_next  = lq_kind;
-      in_line_last_next  = lq_last;
-      in_line_ent_next   = lq_ent;
-      in_line_tag_next   = lq_tag;
-      in_line_fof_next   = lq_fof;
-      in_line_vpn_next   = lq_va[`OJV_VA_W-1:`OJV_PAGE_OFF_W];
-      in_line_lidx_next  = lq_va[`OJV_PAGE_OFF_W-1:ROT_W];
-      in_line_pre_next   = lq_pre;
-      in_line_ppn_next   = lq_ppn;
+      in_line_kind_next = lq_kind;
+      in_line_last_next = lq_last;
+      in_line_ent_next = lq_ent;
+      in_line_tag_next = lq_tag;
+      in_line_fof_next = lq_fof;
+      in_line_vpn_next = lq_va[`OJV_VA_W-1:`OJV_PAGE_OFF_W];
+      in_line_lidx_next = lq_va[`OJV_PAGE_OFF_W-1:ROT_W];
+      in_line_pre_next = lq_pre;
+      in_line_ppn_next = lq_ppn;
       in_line_bmask_next = lq_bmask;
-      in_line_elem_next  = lq_elem;
-      in_line_reg_next   = lq_reg;
-      in_line_rel_next   = lq_rel;
-      in_line_rot_next   = lq_rot;
+      in_line_elem_next = lq_elem;
+      in_line_reg_next = lq_reg;
+      in_line_rel_next = lq_rel;
+      in_line_rot_next = lq_rot;
+      in_line_list_next = lq_list;
+      in_line_ord_next = lq_ord;
+      in_line_pieces_next = lq_pieces;
     end
 
     in_chk_valid_next = in_chk_valid_reg && chk_live && !chk_go;
@@ -695,27 +719,30 @@ module ojv_xlat #(
       chk_wait_reg      <= chk_wait_next;
       fault_valid_reg   <= fault_valid_next;
     end
-    in_line_kind_reg  <= in_line_kind_next;
-    in_line_last_reg  <= in_line_last_next;
-    in_line_ent_reg   <= in_line_ent_next;
-    in_line_tag_reg   <= in_line_tag_next;
-    in_line_fof_reg   <= in_line_fof_next;
-    in_line_vpn_reg   <= in_line_vpn_next;
-    in_line_lidx_reg  <= in_line_lidx_next;
-    in_line_pre_reg   <= in_line_pre_next;
-    in_line_ppn_reg   <= in_line_ppn_next;
-    in_line_bmask_reg <= in_line_bmask_next;
-    in_line_elem_reg  <= in_line_elem_next;
-    in_line_reg_reg   <= in_line_reg_next;
-    in_line_rel_reg   <= in_line_rel_next;
-    in_line_rot_reg   <= in_line_rot_next;
-    in_chk_ent_reg    <= in_chk_ent_next;
-    in_chk_page_reg   <= in_chk_page_next;
-    in_chk_vpn_reg    <= in_chk_vpn_next;
-    in_chk_store_reg  <= in_chk_store_next;
-    fault_tag_reg     <= fault_tag_next;
-    fault_elem_reg    <= fault_elem_next;
-    fault_cause_reg   <= fault_cause_next;
+    in_line_kind_reg   <= in_line_kind_next;
+    in_line_last_reg   <= in_line_last_next;
+    in_line_ent_reg    <= in_line_ent_next;
+    in_line_tag_reg    <= in_line_tag_next;
+    in_line_fof_reg    <= in_line_fof_next;
+    in_line_vpn_reg    <= in_line_vpn_next;
+    in_line_lidx_reg   <= in_line_lidx_next;
+    in_line_pre_reg    <= in_line_pre_next;
+    in_line_ppn_reg    <= in_line_ppn_next;
+    in_line_bmask_reg  <= in_line_bmask_next;
+    in_line_elem_reg   <= in_line_elem_next;
+    in_line_reg_reg    <= in_line_reg_next;
+    in_line_rel_reg    <= in_line_rel_next;
+    in_line_rot_reg    <= in_line_rot_next;
+    in_line_list_reg   <= in_line_list_next;
+    in_line_ord_reg    <= in_line_ord_next;
+    in_line_pieces_reg <= in_line_pieces_next;
+    in_chk_ent_reg     <= in_chk_ent_next;
+    in_chk_page_reg    <= in_chk_page_next;
+    in_chk_vpn_reg     <= in_chk_vpn_next;
+    in_chk_store_reg   <= in_chk_store_next;
+    fault_tag_reg      <= fault_tag_next;
+    fault_elem_reg     <= fault_elem_next;
+    fault_cause_reg    <= fault_cause_next;
     for (i = 0; i < LINE_DEPTH; i = i + 1) begin
       line_idx_reg[i]    <= line_idx_next[i];
       line_status_reg[i] <= line_status_next[i];
@@ -731,17 +758,20 @@ module ojv_xlat #(
   // Queue payload storage, not reset
   always @(posedge clk) begin
     if (line_push) begin
-      line_kind_mem[line_tail_reg]  <= in_line_kind_reg;
-      line_last_mem[line_tail_reg]  <= in_line_last_reg;
-      line_ent_mem[line_tail_reg]   <= in_line_ent_reg;
-      line_tag_mem[line_tail_reg]   <= in_line_tag_reg;
-      line_fof_mem[line_tail_reg]   <= in_line_fof_reg;
-      line_lidx_mem[line_tail_reg]  <= in_line_lidx_reg;
+      line_kind_mem[line_tail_reg] <= in_line_kind_reg;
+      line_last_mem[line_tail_reg] <= in_line_last_reg;
+      line_ent_mem[line_tail_reg] <= in_line_ent_reg;
+      line_tag_mem[line_tail_reg] <= in_line_tag_reg;
+      line_fof_mem[line_tail_reg] <= in_line_fof_reg;
+      line_lidx_mem[line_tail_reg] <= in_line_lidx_reg;
       line_bmask_mem[line_tail_reg] <= in_line_bmask_reg;
-      line_elem_mem[line_tail_reg]  <= in_line_elem_reg;
-      line_reg_mem[line_tail_reg]   <= in_line_reg_reg;
-      line_rel_mem[line_tail_reg]   <= in_line_rel_reg;
-      line_rot_mem[line_tail_reg]   <= in_line_rot_reg;
+      line_elem_mem[line_tail_reg] <= in_line_elem_reg;
+      line_reg_mem[line_tail_reg] <= in_line_reg_reg;
+      line_rel_mem[line_tail_reg] <= in_line_rel_reg;
+      line_rot_mem[line_tail_reg] <= in_line_rot_reg;
+      line_list_mem[line_tail_reg] <= in_line_list_reg;
+      line_ord_mem[line_tail_reg] <= in_line_ord_reg;
+      line_pieces_mem[line_tail_reg] <= in_line_pieces_reg;
     end
     if (chk_push) begin
       chk_ent_mem[chk_tail_reg]  <= in_chk_ent_reg;
@@ -757,6 +787,9 @@ module ojv_xlat #(
   assign ld_elem = line_elem_mem[line_head_reg];
   assign ld_reg = line_reg_mem[line_head_reg];
   assign ld_rot = line_rot_mem[line_head_reg];
+  assign ld_list = line_list_mem[line_head_reg];
+  assign ld_ord = line_ord_mem[line_head_reg];
+  assign ld_pieces = line_pieces_mem[line_head_reg];
 
   assign wbe_issue_valid = ld_offer && ld_ready;
   assign wbe_issue_tag = head_tag;
@@ -777,6 +810,9 @@ module ojv_xlat #(
   assign sl_bmask = sl_empty ? {VLENB{1'b0}} : line_bmask_mem[line_head_reg];
   assign sl_rel = line_rel_mem[line_head_reg];
   assign sl_rot = line_rot_mem[line_head_reg];
+  assign sl_list = line_list_mem[line_head_reg];
+  assign sl_ord = line_ord_mem[line_head_reg];
+  assign sl_pieces = line_pieces_mem[line_head_reg];
 
   assign chk_rsp_ent = chk_ent_mem[chk_head_reg];
   assign chk_rsp_page = chk_page_mem[chk_head_reg];
