@@ -152,6 +152,17 @@ Inside the AGU, the element engine (``ojv_agu_elem``) hands pieces to the coales
 
 The AGU top runs one pass at a time. A pass is taken by the contiguous engine or the element engine according to its op, and it is not started while the other engine still has items of an earlier pass to send, so the items of one pass stay consecutive on the line stream.
 
+List stores
+-----------
+
+A list store is admitted with its data slots (``NREGS``), its operand images (``NIMG`` = index registers plus one if masked; the index group has ``2^IEMUL`` registers) and ``PGRES`` entries of the page list, ``2 x (EVL - VSTART) x (NF + 1)`` (at most 1,024), which ``disp`` computes into the op record. ``st`` captures the data group through port B and the mask and index registers through port A as for other stores.
+
+*Check pass.* When capture has ended, ``ord`` names a check pass (``OJV_PASS_CHECK``). The element engine walks the store from its images (``img_rd_*``: the mask at image 0 when masked, then ``VS2`` onward) and sends the same line items as its perform pass would, with ``lq_check`` set and no data. ``xlat`` translates each with store permission and sends nothing to ``st``. It writes the physical page of the pass's first item, and of every later item whose virtual page differs from the previous item's, to the next page-list entry of the store. The first fault binds to the faulting item's ``lq_elem``; ``xlat`` then drops the pass's later items and raises ``abort``. At the pass's last item ``xlat`` reports ``pchk_valid`` with ``pchk_ent``, ``pchk_fault``, ``pchk_elem`` and ``pchk_cause`` (15 or 7) to ``ord``, which completes the store when capture and check have both ended. List stores are wide in ``ord``.
+
+*Perform pass.* After commit, ``ord`` names the perform pass with ``nxt_limit`` the trap element (else ``EVL``). The engine walks the images again and sends line items without ``lq_check``. Its line items are a prefix of the check pass's items in the same order, because items leave the coalescer in order of their lowest element and the limit removes only elements at and above the fault. ``xlat`` takes each item's physical page from the page list without translating, advancing to the next entry whenever the virtual page changes, exactly as the check pass wrote them. The page list is a circular RAM of 1,024 entries; reservations are made in admission order, freed in the same order when the perform pass's last item leaves ``xlat``, and a kill returns the reservations of the killed stores, which are always the youngest.
+
+*Assembly.* ``st`` builds each list line from its pieces: piece bytes come from data slot ``REL`` of the store at register bytes ``RBY`` onward and go to line bytes ``OFF`` onward, in piece order so that a later piece overwrites an earlier one on a common byte, and ``sl_bmask`` gives ``WSTRB``. A line that needs several slots reads them one per cycle. A list store frees its slots and images when its perform pass ends, or when it is killed.
+
 Destination restore of indexed loads
 ------------------------------------
 
