@@ -44,6 +44,8 @@ Op record
      - data registers of the op: EMUL x nf, 1 to 8
    * - ``NIMG``
      - operand images a store needs: index registers plus one if masked
+   * - ``PGRES``
+     - page-list entries a list store reserves (see List stores), 0 for other ops
 
 The byte range of a contiguous op (unit-stride, whole register, mask) runs from ``start = BASE + (VSTART << EEW)`` to ``end = BASE + (EVL << EEW)``, exclusive. It is at most 512 bytes, so it touches at most two pages. Page 0 is the page of ``start`` and page 1 is the page of ``end - 1`` when that differs. ``split`` is the first element with a byte on page 1, ``(page1_address - BASE) >> EEW``, or ``EVL`` when there is no page 1.
 
@@ -155,7 +157,7 @@ The AGU top runs one pass at a time. A pass is taken by the contiguous engine or
 List stores
 -----------
 
-A list store is admitted with its data slots (``NREGS``), its operand images (``NIMG`` = index registers plus one if masked; the index group has ``2^IEMUL`` registers) and ``PGRES`` entries of the page list, ``2 x (EVL - VSTART) x (NF + 1)`` (at most 1,024), which ``disp`` computes into the op record. ``st`` captures the data group through port B and the mask and index registers through port A as for other stores.
+A list store is admitted with its data slots (``NREGS``), its operand images (``NIMG`` = index registers plus one if masked; the index group has ``2^IEMUL`` registers) and ``PGRES`` entries of the page list, ``NREGS << (7 - EEW)`` (twice the field elements that the data group can hold, so at most 1,024), which ``disp`` puts into the op record. A store's check pass writes at most one entry per piece, and a field element has at most two pieces, so the reservation always suffices. ``st`` captures the data group through port B and the mask and index registers through port A as for other stores.
 
 *Check pass.* When capture has ended, ``ord`` names a check pass (``OJV_PASS_CHECK``). The element engine walks the store from its images (``img_rd_*``: the mask at image 0 when masked, then ``VS2`` onward) and sends the same line items as its perform pass would, with ``lq_check`` set and no data. ``xlat`` translates each with store permission and sends nothing to ``st``. It writes the physical page of the pass's first item, and of every later item whose virtual page differs from the previous item's, to the next page-list entry of the store. The first fault binds to the faulting item's ``lq_elem``; ``xlat`` then drops the pass's later items and raises ``abort``. At the pass's last item ``xlat`` reports ``pchk_valid`` with ``pchk_ent``, ``pchk_fault``, ``pchk_elem`` and ``pchk_cause`` (15 or 7) to ``ord``, which completes the store when capture and check have both ended. List stores are wide in ``ord``.
 

@@ -103,6 +103,7 @@
 `define OJV_OP_VDOLD 217:211
 `define OJV_OP_NREGS 221:218
 `define OJV_OP_NIMG 225:222
-`define OJV_OP_W 226
+`define OJV_OP_PGRES 236:226
+`define OJV_OP_W 237
 
 `endif

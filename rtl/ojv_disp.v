@@ -230,6 +230,7 @@ module ojv_disp #(
   // Decode
   wire              is_unit;
   wire              is_indexed;
+  wire              is_list;
   wire              umop_normal;
   wire              umop_whole;
   wire              umop_mask;
@@ -271,6 +272,7 @@ module ojv_disp #(
 
   assign is_unit = (h_mop == `OJV_MOP_UNIT);
   assign is_indexed = h_mop[0];
+  assign is_list = !is_unit || ((h_nf != 3'd0) && !umop_whole);
   assign umop_normal = is_unit && (h_umop == `OJV_UMOP_RAW_UNIT);
   assign umop_whole = is_unit && (h_umop == `OJV_UMOP_RAW_WHOLE);
   assign umop_mask = is_unit && (h_umop == `OJV_UMOP_RAW_MASK);
@@ -392,34 +394,35 @@ module ojv_disp #(
     out_illegal_next = out_illegal_reg;
     out_rec_next     = out_rec_reg;
     if (pop) begin
-      out_valid_next               = 1'b1;
-      out_work_next                = legal && !noop;
-      out_illegal_next             = !legal;
-      out_rec_next                 = {OP_W{1'b0}};
-      out_rec_next[`OJV_OP_TAG]    = h_tag;
-      out_rec_next[`OJV_OP_SEQ]    = h_seq;
-      out_rec_next[`OJV_OP_STORE]  = h_store;
-      out_rec_next[`OJV_OP_MOP]    = h_mop;
-      out_rec_next[`OJV_OP_UMOP]   = umop_dec;
-      out_rec_next[`OJV_OP_NF]     = umop_whole ? 3'd0 : h_nf;
-      out_rec_next[`OJV_OP_EEW]    = eew;
-      out_rec_next[`OJV_OP_IEEW]   = is_indexed ? width_log : 2'd0;
-      out_rec_next[`OJV_OP_DEMUL]  = demul;
-      out_rec_next[`OJV_OP_IEMUL]  = is_indexed ? iemul : 2'd0;
-      out_rec_next[`OJV_OP_VM]     = h_vm;
-      out_rec_next[`OJV_OP_VTA]    = umop_mask || (!umop_whole && h_vtype[6]);
-      out_rec_next[`OJV_OP_VMA]    = !ignores_vtype && h_vtype[7];
-      out_rec_next[`OJV_OP_EVL]    = evl;
-      out_rec_next[`OJV_OP_VL]     = h_vl;
+      out_valid_next = 1'b1;
+      out_work_next = legal && !noop;
+      out_illegal_next = !legal;
+      out_rec_next = {OP_W{1'b0}};
+      out_rec_next[`OJV_OP_TAG] = h_tag;
+      out_rec_next[`OJV_OP_SEQ] = h_seq;
+      out_rec_next[`OJV_OP_STORE] = h_store;
+      out_rec_next[`OJV_OP_MOP] = h_mop;
+      out_rec_next[`OJV_OP_UMOP] = umop_dec;
+      out_rec_next[`OJV_OP_NF] = umop_whole ? 3'd0 : h_nf;
+      out_rec_next[`OJV_OP_EEW] = eew;
+      out_rec_next[`OJV_OP_IEEW] = is_indexed ? width_log : 2'd0;
+      out_rec_next[`OJV_OP_DEMUL] = demul;
+      out_rec_next[`OJV_OP_IEMUL] = is_indexed ? iemul : 2'd0;
+      out_rec_next[`OJV_OP_VM] = h_vm;
+      out_rec_next[`OJV_OP_VTA] = umop_mask || (!umop_whole && h_vtype[6]);
+      out_rec_next[`OJV_OP_VMA] = !ignores_vtype && h_vtype[7];
+      out_rec_next[`OJV_OP_EVL] = evl;
+      out_rec_next[`OJV_OP_VL] = h_vl;
       out_rec_next[`OJV_OP_VSTART] = h_vstart;
-      out_rec_next[`OJV_OP_BASE]   = h_base;
+      out_rec_next[`OJV_OP_BASE] = h_base;
       out_rec_next[`OJV_OP_STRIDE] = h_stride;
-      out_rec_next[`OJV_OP_VD]     = h_vd;
-      out_rec_next[`OJV_OP_VS2]    = h_vs2;
-      out_rec_next[`OJV_OP_VMASK]  = h_vmask;
-      out_rec_next[`OJV_OP_VDOLD]  = h_vdold;
-      out_rec_next[`OJV_OP_NREGS]  = nregs;
-      out_rec_next[`OJV_OP_NIMG]   = {3'b000, h_store && !h_vm};
+      out_rec_next[`OJV_OP_VD] = h_vd;
+      out_rec_next[`OJV_OP_VS2] = h_vs2;
+      out_rec_next[`OJV_OP_VMASK] = h_vmask;
+      out_rec_next[`OJV_OP_VDOLD] = h_vdold;
+      out_rec_next[`OJV_OP_NREGS] = nregs;
+      out_rec_next[`OJV_OP_NIMG] = (is_indexed ? iregs : 4'd0) + {3'b000, h_store && !h_vm};
+      out_rec_next[`OJV_OP_PGRES]  = (is_list && h_store) ? ({7'd0, nregs} << (3'd7 - {1'b0, eew})) : 11'd0;
     end
   end
 
