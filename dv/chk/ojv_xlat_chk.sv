@@ -348,8 +348,9 @@ NUM_OPS
   assert property (@(posedge clk) !rst_n |-> !lq_ready && !chk_req_ready);
 
   // Registers take their reset at the first reset edge, so valids are checked
-  // from the second reset cycle on
-  logic reset_seen;
+  // from the second reset cycle on. The flag starts at zero because random
+  // initial state could otherwise arm the check before any reset edge.
+  logic reset_seen = 1'b0;
   always @(posedge clk) reset_seen <= !rst_n;
 
   a_valid_in_reset :
