@@ -4,7 +4,8 @@ set -u
 cd "$(dirname "$0")/.."
 
 build=build/tb
-list=dv/tests/list.txt
+list=${TEST_LIST:-dv/tests/list.txt}
+jobs=${JOBS:-$(nproc)}
 known=dv/tests/known_issues.txt
 mkdir -p "$build/logs"
 rm -f "$build"/logs/*.log
@@ -16,7 +17,7 @@ fi
 
 # The test tasks compile into one large coroutine that takes many minutes at
 # the default -Os, so the C++ is built with light optimisation
-if ! verilator --binary --timing --assert -j 0 --x-initial unique --x-assign unique \
+if ! verilator --binary --timing --assert -j "$jobs" --x-initial unique --x-assign unique \
   -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
   --top-module ojv_tb_top -Mdir "$build/obj" -o ojv_tb \
   -f rtl/ojv_lsu.f "${checkers[@]}" -Idv/tb \
@@ -50,7 +51,7 @@ export -f run_one
 export BUILD_DIR="$build"
 
 grep -Ev '^[[:space:]]*(#|$)' "$list" |
-  xargs -P "$(nproc)" -L 1 bash -c 'run_one "$@"' _ >"$build/results.txt"
+  xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ >"$build/results.txt"
 
 # A known test name counts as fixed only when every run of it passed
 declare -A is_known name_failed
