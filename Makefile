@@ -41,6 +41,7 @@ test-unit:
 
 test-top:
 	bash dv/run_tests.sh
+	bash dv/run_tests.sh --macros
 
 -include model/model.mk
 -include formal/formal.mk

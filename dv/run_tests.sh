@@ -1,10 +1,19 @@
 #!/usr/bin/env bash
-# Build the top-level testbench once, then run every test of dv/tests/list.txt
+# Build the top-level testbench once, then run every test of dv/tests/list.txt;
+# with --macros, the synthesis build with the register-file models runs the
+# tests of dv/tests/list_macros.txt instead
 set -u
 cd "$(dirname "$0")/.."
 
 build=build/tb
-list=${TEST_LIST:-dv/tests/list.txt}
+default_list=dv/tests/list.txt
+design=(-f rtl/ojv_lsu.f)
+if [ "${1:-}" = --macros ]; then
+  build=build/tb_macros
+  default_list=dv/tests/list_macros.txt
+  design=(-f rtl/ojv_lsu_syn.f syn/fakeregfile_64x64.v syn/fakeregfile_128x64.v)
+fi
+list=${TEST_LIST:-$default_list}
 jobs=${JOBS:-$(nproc)}
 known=dv/tests/known_issues.txt
 mkdir -p "$build/logs"
@@ -20,7 +29,7 @@ fi
 if ! verilator --binary --timing --assert -j "$jobs" --x-initial unique --x-assign unique \
   -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
   --top-module ojv_tb_top -Mdir "$build/obj" -o ojv_tb \
-  -f rtl/ojv_lsu.f "${checkers[@]}" -Idv/tb \
+  "${design[@]}" "${checkers[@]}" -Idv/tb \
   dv/tb/ojv_ref_pkg.sv dv/tb/ojv_tb_tlb.sv dv/tb/ojv_tb_axi.sv dv/tb/ojv_tb_apb.sv \
   dv/tb/ojv_tb_top.sv >"$build/build.log" 2>&1; then
   tail -n 40 "$build/build.log"
