@@ -895,6 +895,173 @@ task automatic test_store_remap_before_perform();
   end
 endtask
 
+// A contiguous load checked while older stores wait for their B keeps what its
+// check found. Its pages are pushed out of the page cache and the page table
+// is changed before its pass: a remapped page must still read the old frame,
+// and a page that faulted at the check must still fault after it is mapped.
+task automatic test_checked_load(bit fault_at_check);
+  int eews[4] = '{8, 16, 32, 64};
+  int hold = 1500;
+  longint unsigned page_st = REGION_VA + 2 * PAGE;
+  map_region(REGION_VA, REGION_PAGES);
+  quick_models();
+  u_tlb.min_latency  = 2;
+  u_tlb.max_latency  = 2;
+  redispatch_percent = 0;
+  for (int round = 0; round < 8; round++) begin
+    int eew = eews[round%4];
+    int ebytes = eew / 8;
+    int vmax = vlmax(eew, 8);
+    bit crossing = fault_at_check || round >= 4;
+    bit fof = fault_at_check && round >= 4;
+    bit masked = fault_at_check && round % 2 == 1;
+    bit vta = $urandom_range(1);
+    bit vma = $urandom_range(1);
+    int block = 40 + 4 * round + (fault_at_check ? 40 : 0);
+    longint unsigned page0 = REGION_VA + longint'(block * PAGE);
+    longint unsigned page1 = page0 + PAGE;
+    longint unsigned alias_page = page0 + 2 * PAGE;
+    longint unsigned frame0 = REGION_PPN + 64'h2100 + longint'(block * 2);
+    longint unsigned new_frames[2] = '{region_ppn(page_st >> 12), region_ppn((page_st >> 12) + 1)};
+    longint unsigned vpns[$];
+    longint unsigned ld_base, st_base, hold_line, pa;
+    longint unsigned checked_at, remapped_at;
+    int split = 0, ld_seq, ld_idx, spins;
+    bit all_seen, all_done;
+    vreg_t mask;
+    op_t st_x, st_z, ld;
+
+    wait_ops_done();
+    drain();
+    wr_hold.delete();
+
+    // Load L on page 0, or across pages 0 and 1; S2 writes 8 of its page-0
+    // bytes through an alias, so L waits for the B of S2
+    map_page(page0 >> 12, frame0);
+    map_page(alias_page >> 12, frame0);
+    if (fault_at_check) map_page(page1 >> 12, 0, 0, 0, 0, 0);
+    else map_page(page1 >> 12, frame0 + 1);
+    if (crossing) begin
+      split   = masked ? $urandom_range(1, vmax - 2) : $urandom_range(1, vmax - 1);
+      ld_base = page1 - longint'(split * ebytes);
+      st_base = alias_page + PAGE - 64'd8;
+    end else begin
+      ld_base = page0 + 64'd64 * longint'($urandom_range(PAGE / 64 - 1));
+      st_base = alias_page + (ld_base & 64'hFFF) + 64'd8 * longint'($urandom_range(7));
+    end
+    vpns.push_back(page0 >> 12);
+    if (crossing) vpns.push_back(page1 >> 12);
+    ld =
+        mk_op(0, fof ? UMOP_FOF : UMOP_NORMAL, eew, eew, 8, vmax, 0, !masked, vta, vma, ld_base, 8);
+    st_z = mk_op(1, UMOP_NORMAL, 64, 64, 8, 1, 0, 1, 0, 0, st_base, 24);
+    void'(translate(st_base, 1, pa));
+    hold_line = pa >> 6;
+    wr_hold[hold_line] = hold;
+
+    // S writes the frame that page 0 is remapped to, at the line L would read
+    // there, and is still in the op table when L is checked
+    st_x = mk_op(1, UMOP_NORMAL, 64, 64, 8, 8, 0, 1, 0, 0,
+                 page_st + ((ld_base & 64'hFFF) & ~64'h3F), 16);
+    if (!fault_at_check) begin
+      void'(translate(st_x.base, 1, pa));
+      wr_hold[pa>>6] = hold;
+    end
+
+    if (masked) begin
+      mask = random_vreg();
+      mask[split] = 0;
+      mask[split+1] = 1;
+      set_arch(0, mask);
+    end
+
+    tlb_log.delete();
+    log_tlb = 1;
+    u_axi.b_log.delete();
+    u_axi.log_events = 1;
+    ld_seq = seq_next + (fault_at_check ? 1 : 2);
+    if (!fault_at_check) push(st_x);
+    push(st_z);
+    push(ld);
+
+    // Check of L: one TLB request per page, answered
+    spins = 0;
+    do begin
+      @(posedge clk);
+      spins++;
+      all_seen = 1;
+      foreach (vpns[j]) begin
+        bit seen = 0;
+        foreach (tlb_log[n]) if (tlb_log[n].vpn == vpns[j]) seen = 1;
+        if (!seen) all_seen = 0;
+      end
+    end while (!(all_seen && u_tlb.requests.size() == 0) && spins < 1000);
+    if (spins >= 1000)
+      fail($sformatf(
+           "round %0d: no TLB request for the pages %p of the load while older stores were in the op table",
+           round,
+           vpns
+           ));
+    checked_at = now;
+    ld_idx = rob_find_seq(ld_seq);
+    if (ld_idx < 0 || !rob[ld_idx].accepted)
+      fail($sformatf("tb: round %0d: the load is not held after its check", round));
+    snapshot_pages(ld_idx);
+
+    // Six younger loads over twelve other pages push L's pages out of the page cache
+    for (int n = 0; n < 6; n++) begin
+      longint unsigned fill_va = REGION_VA + longint'((8 + 2 * n) * PAGE) - 64'd32;
+      push(mk_op(0, UMOP_NORMAL, 64, 64, 8, 8, 0, 1, 0, 0, fill_va, 16 + 8 * (n % 2)));
+    end
+    spins = 0;
+    do begin
+      @(posedge clk);
+      spins++;
+      all_done = program_ops.size() == 0;
+      foreach (rob[i]) if (rob[i].seq > ld_seq && !rob[i].completed) all_done = 0;
+    end while (!all_done && spins < 1000);
+    if (spins >= 1000)
+      fail($sformatf("tb: round %0d: the younger loads did not complete while L was held", round));
+    foreach (u_axi.b_log[n])
+    if (u_axi.b_log[n].line == hold_line)
+      fail($sformatf("tb: round %0d: the B of S2 came before the page-table change", round));
+    ld_idx = rob_find_seq(ld_seq);
+    if (ld_idx < 0 || rob[ld_idx].completed)
+      fail($sformatf(
+           "round %0d: the load completed before the B of an older store to its bytes", round));
+
+    // Page-table change without a fence
+    if (fault_at_check) map_page(page1 >> 12, frame0 + 1);
+    else foreach (vpns[j]) map_page(vpns[j], new_frames[j]);
+    remapped_at = now;
+    drain();
+    log_tlb = 0;
+    u_axi.log_events = 0;
+
+    foreach (tlb_log[n])
+    foreach (vpns[j])
+    if (tlb_log[n].vpn == vpns[j] && tlb_log[n].at > checked_at)
+      fail($sformatf(
+           "round %0d: TLB request for page %h of the checked load at cycle %0d (checked by cycle %0d, page table changed at cycle %0d)",
+           round,
+           vpns[j],
+           tlb_log[n].at,
+           checked_at,
+           remapped_at
+           ));
+    info($sformatf(
+         "round %0d: %s load, masked %0d, eew %0d, split %0d, checked by cycle %0d, page table changed at cycle %0d",
+         round,
+         fof ? "fault-only-first" : "normal",
+         masked,
+         eew,
+         split,
+         checked_at,
+         remapped_at
+         ));
+  end
+  wr_hold.delete();
+endtask
+
 // A store trapped at element 1 performs element 0 on line L; a younger load of L
 // (directly or through an alias page) waits for that write's B and sees its data
 task automatic test_store_trap_partial_load(bit alias_pages);
@@ -1198,6 +1365,8 @@ task automatic run_test(string name);
     "store_trap_partial_load_alias": {which, arg0} = {32'd25, 32'd1};
     "late_fault_after_timeout": which = 26;
     "kill_meets_completion": which = 27;
+    "load_remap_after_check": {which, arg0} = {32'd28, 32'd0};
+    "load_fault_at_check_then_mapped": {which, arg0} = {32'd28, 32'd1};
     "random": {which, arg0, arg1, arg2, arg3} = {32'd17, 32'd2000, 32'd0, 32'd0, 32'd1};
     "random_faults": {which, arg0, arg1, arg2, arg3} = {32'd17, 32'd2000, 32'd1, 32'd0, 32'd1};
     "random_kills": {which, arg0, arg1, arg2, arg3} = {32'd17, 32'd2000, 32'd1, 32'd1, 32'd1};
@@ -1238,6 +1407,7 @@ task automatic run_test(string name);
     25: test_store_trap_partial_load(arg0);
     26: test_late_fault_after_timeout();
     27: test_kill_meets_completion();
+    28: test_checked_load(arg0);
     default: test_perf(arg0, arg1);
   endcase
   drain();

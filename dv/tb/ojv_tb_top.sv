@@ -587,15 +587,17 @@ module ojv_tb_top;
     completions++;
     last_progress = now;
     drop_ownership(idx);
-    if (rob[idx].op.store) snapshot_store_pages(idx);
+    if (rob[idx].op.store) snapshot_pages(idx);
     if (rob[idx].renamed)
       for (int r = 0; r < rob[idx].d.group_regs; r++) reg_ready_at[rob[idx].op.vd+r] = now + 1;
     release_sources(idx, "completion");
   endfunction
 
   // A store keeps the pages of its check until it performs, so the model
-  // applies it through the page table as it was at completion
-  function automatic void snapshot_store_pages(int idx);
+  // applies it through the page table as it was at completion. A test also
+  // takes this snapshot for a load whose page check it has seen, because such
+  // a load keeps the frames of its check.
+  function automatic void snapshot_pages(int idx);
     entry_t e = rob[idx];
     vreg_t index_regs[8];
     pte_t pages[longint unsigned];
@@ -615,22 +617,27 @@ module ojv_tb_top;
     check_pte[e.seq] = pages;
   endfunction
 
-  function automatic void apply_checked_store(entry_t e, vreg_t mask, vreg_t idx[8],
-                                              vreg_t data[8]);
+  // Checked pages in and out of the page table around a commit
+  function automatic void pin_checked_pages(int seq, output pte_t saved[longint unsigned]);
     pte_t pages[longint unsigned];
-    pte_t saved[longint unsigned];
-    if (check_pte.exists(e.seq)) pages = check_pte[e.seq];
+    saved.delete();
+    if (!check_pte.exists(seq)) return;
+    pages = check_pte[seq];
     foreach (pages[vpn]) begin
       if (page_table.exists(vpn)) saved[vpn] = page_table[vpn];
       page_table[vpn] = pages[vpn];
     end
-    apply_store(e.op, e.d, e.expected.trap ? e.expected.vstart : e.d.evl, mask, idx, data, $time,
-                e.seq);
+  endfunction
+
+  function automatic void unpin_checked_pages(int seq, pte_t saved[longint unsigned]);
+    pte_t pages[longint unsigned];
+    if (!check_pte.exists(seq)) return;
+    pages = check_pte[seq];
     foreach (pages[vpn]) begin
       if (saved.exists(vpn)) page_table[vpn] = saved[vpn];
       else page_table.delete(vpn);
     end
-    check_pte.delete(e.seq);
+    check_pte.delete(seq);
   endfunction
 
   function automatic void gather_arch(int first, int count, output vreg_t regs[8]);
@@ -640,13 +647,15 @@ module ojv_tb_top;
   function automatic void handle_commit();
     entry_t e;
     vreg_t mask, idx[8], data[8], old[8], act[8], newv[8];
-    cpl_t  recheck;
+    cpl_t recheck;
     string err;
+    pte_t saved[longint unsigned];
     if (!s_commit_valid) return;
     if (rob.size() == 0 || !rob[0].accepted || rob[0].tag != s_commit_tag)
       fail("tb: commit of an op that is not the oldest");
     e = rob[0];
     mask = ref_arch[0];
+    pin_checked_pages(e.seq, saved);
     gather_arch(e.op.avs2, e.d.idx_regs, idx);
 
     // Sources as the model sees them must give the completion the core saw
@@ -673,8 +682,10 @@ module ojv_tb_top;
       block_release(e.old_block, $sformatf("old group of committed tag %0d", e.tag));
     end else if (e.op.store && !e.op.raw) begin
       gather_arch(e.op.avd, e.d.group_regs, data);
-      apply_checked_store(e, mask, idx, data);
+      apply_store(e.op, e.d, e.expected.trap ? e.expected.vstart : e.d.evl, mask, idx, data, $time,
+                  e.seq);
     end
+    unpin_checked_pages(e.seq, saved);
     tag_free.push_front(e.tag);
     void'(rob.pop_front());
     commits++;
