@@ -3,7 +3,7 @@ Test plan
 
 The block is verified at three levels. Bound checkers (``dv/chk/``) carry concurrent assertions on every handshake, queue and unit invariant and run in every simulation. The hardest units have testbenches of their own (``dv/unit/``). The top-level testbench (``dv/tb/``) drives ``ojv_lsu`` through models of the core, the VRF, the TLB, the AXI memory and the APB master, and checks every completion, every VRF write and the final memory against a transaction-level reference model written from the Interface specification. All runs use fixed seeds and start from random initial state.
 
-``make test`` runs the unit testbenches and then every line of ``dv/tests/list.txt``. A test named in ``dv/tests/known_issues.txt`` is reported but does not fail the run; when it starts to pass, the run fails until the list is updated.
+``make test`` runs the unit testbenches and then every line of ``dv/tests/list.txt``. It then builds the top-level testbench a second time with the synthesis file list (``rtl/ojv_lsu_syn.f``) and the register-file macro models of ``syn/``, in its own build folder, and runs the lines of ``dv/tests/list_macros.txt`` on it (one seed of ``random``). A test named in ``dv/tests/known_issues.txt`` is reported but does not fail the run; when it starts to pass, the run fails until the list is updated.
 
 Top-level checks
 ----------------
@@ -55,6 +55,10 @@ Tests
      - a completed store's pages are remapped without a fence before its commit; the store writes the frames found by its check and the TLB is not asked again
    * - ``store_trap_partial_load``, ``store_trap_partial_load_alias``
      - a store that traps at element 1 after its line with element 0 was sent; a younger load of that line, directly or through an aliased page, issues no AR before that line's B
+   * - ``load_remap_after_check``
+     - a contiguous load is checked while two older stores wait for their B, one of them on its bytes through an alias page; younger loads push its pages out of the page cache and its pages are remapped, without a fence, onto the frame the other store wrote. The load must read the frames of its check, and no TLB request for its pages may follow the check. One-page and page-crossing loads at every EEW.
+   * - ``load_fault_at_check_then_mapped``
+     - as above with one older store, but the load's second page faults at its check and is mapped before the pass. The load must trap with a load page fault at the lowest active element on that page, or trim there when it is fault-only-first, masked and unmasked. Both tests are known issues until checked loads keep what their check found.
    * - ``fence_after_killed_miss``
      - a killed load's TLB request is still outstanding; the fence waits for its reply, and a page remapped after the fence is seen
    * - ``fence``
@@ -69,6 +73,8 @@ Tests
      - the stream targets under a 60-cycle read latency, a 20-cycle write response, no backpressure and a 2-cycle TLB
    * - ``read_timeout``, ``late_fault_after_timeout``
      - a read held past the watchdog limit, alone and before a page fault on a later line; known issues until the watchdog is built
+
+Seeds 101 to 130 of ``random``, ``random_faults``, ``random_kills`` and ``reset_traffic`` were run once outside CI, and all 120 runs passed.
 
 Unit testbenches: ``dv/unit/agu`` (line walk, fills, active bytes, abort, kill, back-to-back throughput), ``dv/unit/rtrk`` (ID lifecycle under out-of-order beats, kills and ARREADY backpressure, including a kill in the cycle of the last beat), ``dv/unit/st`` (capture, assembly, strobes, the overlap hold, kills during capture, store throughput).
 
