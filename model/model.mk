@@ -1,8 +1,8 @@
 # Murphi protocol models, run with rumur outside CI
 
 MODEL_DIR := build/model
-MODEL_NAMES := messages pipeline
-MODEL_RUMUR_FLAGS := --quiet --pack-state off --set-capacity 6000000000 --colour off
+MODEL_NAMES := messages pipeline gather
+MODEL_RUMUR_FLAGS := --quiet --pack-state off --set-capacity 6000000000 --colour off --threads 2
 
 .PHONY: model
 
