@@ -2,15 +2,24 @@ Protocol models
 ===============
 
 The ordering, kill and read-ID rules of the LSU are model-checked in Murphi
-with rumur before the ordering and kill-drain logic is written. There are two
+with rumur before the ordering and kill-drain logic is written. There are three
 models under ``model/``. The message model follows one op at a time through
 dispatch, translation, AXI and wb, with every message as its own step, so any
 interleaving of messages is explored. The pipeline model steps ord, the queue
 and the AGU one clock at a time with all their tables and asks whether the
-scheduling can stall forever or leak an entry. ``make model`` builds both with
-rumur into ``build/model/``, compiles them with ``cc -O2 -mcx16``, and runs
-each under a 300 s limit. It fails when a checker reports an error, times out,
-or does not print its normal completion line. It is not part of CI.
+scheduling can stall forever or leak an entry. The gather model checks the
+rules that came with the list ops (ordered issue, checked load frames,
+destination restore of gathers, wide list loads) at message level.
+``make model`` builds them with rumur into ``build/model/``, compiles them
+with ``cc -O2 -mcx16``, and runs each on two threads under a 300 s limit. It
+fails when a checker reports an error, times out, or does not print its normal
+completion line. It is not part of CI.
+
+Every model lets the core kill any uncommitted op, so a state that is stuck
+until something is killed always has a way out and would never be reported as
+a deadlock. Each model therefore has a ``no kill`` step that gives up kills
+for the rest of the round. The stuck state then has a copy without kills, and
+that copy is reported.
 
 Message model
 -------------
@@ -20,7 +29,8 @@ ord. Each op has two elements and each element is one line. A core process
 dispatches in order, commits the oldest op once it has completed, and kills
 any uncommitted op. A kill marks the op and every younger op at once, and the
 kill is applied in a later step, so every other message can fall between the
-kill and its effect. An op dispatched in that window is killed as well.
+kill and its effect. An op dispatched in that window is killed as well. Kills
+are allowed until the round's ``no kill`` step.
 
 Loads are unit-stride (exact physical range) or ordered indexed (wide). Stores
 are unit-stride or ordered indexed. A pass sends one TLB request per active
@@ -85,8 +95,8 @@ Pipeline model
 
 One rule is one clock cycle. The environment picks, for every cycle, a
 dispatch (none, load, load whose range meets every older store, store,
-indexed store), a kill of any uncommitted op, a commit of the oldest op, a TLB
-reply, one R beat and one B. Inside the cycle the registered kill from the
+indexed store), a kill of any uncommitted op (until the round's ``no kill``
+step), a commit of the oldest op, a TLB reply, one R beat and one B. Inside the cycle the registered kill from the
 previous cycle is applied first, then beats, B and TLB replies are taken, the
 AGU runs, ord names the next op, completions, commits and store departures are
 made, the queue moves into ord, and the new kill and dispatch are registered.
@@ -132,11 +142,123 @@ or a pass that never ends shows up as a state whose only moves stutter. Every
 other move makes progress (a line sent or returned, an op moved on), so
 there is no cycle without progress that stuttering detection would miss.
 
+Gather model
+------------
+
+The gather model has four parts, one per start state, which share the op
+records, the core and the kill but never meet in one state. As in the message
+model, every message is its own step, a kill is marked in one step and applied
+in a later one, and ops accepted in between are killed too. The core commits
+the oldest completed op and may kill one uncommitted op per round. Kill drops
+every unit's items by tag, and a read ID of a killed tag gets its discard bit.
+
+**Ordered issue.** Ops are ordered gathers, unordered gathers and ordered
+scatters of two lines each. The AGU runs one pass at a time and puts its lines
+into an in-order line stream, and rtrk and st take load and store lines from
+its head. rtrk keeps one register for the ordered read that still waits for its
+beat. It is set when an ``ld_ord`` line raises ARVALID and cleared by the R
+beat of that ID, and the next ``ld_ord`` line waits at the head of the stream
+while it is set. st does the same for ``sl_ord`` writes and their B. There is
+one AR register, so ARs leave in stream order. A read can time out, and its
+late beat still arrives and frees the ID. List loads wait in ord until every
+older store has left. The model checks at every ordered AR that the op's
+previous line has had its R beat and that no earlier ordered read (of any op,
+killed ones included) is still waiting for its beat, and the same for ordered
+AWs and B. It also checks that wb never counts a line twice or for a killed
+op, that every line of a committed load and of a store was performed once,
+and that nothing deadlocks.
+
+**Checked load frames.** Ops are contiguous loads and stores with two lines
+on virtual pages (0, 0), (0, 1) or (1, 1), both lines active or only line 1.
+Line k is line k of its page, so a load and a store meet when they use one
+frame and one k. Each virtual page maps to frame 0, frame 1 or a fault, and
+translation goes through a two-entry page cache that does not keep faults. A
+store checks its pages in one step, records the frame of every active
+line and traps at its lowest active line on a faulting page; after commit it
+writes those lines to the recorded frames and then leaves ord. A load that
+finds an older store in ord checks its pages in one step. It is held while an
+older store has not ended its check or an older store's recorded lines meet
+its own checked lines below the check's trap, and its pass reads with the
+checked frames and traps where the check trapped. A load with no older store
+translates in its pass. Between any two steps the page table can change (one
+entry per round), a page-cache entry can be evicted, and a fence can empty the
+page cache when no op is held. The model checks at every read that no older
+store in ord still has to write that frame and line, and at completion that a
+checked load has the trap element of its check.
+
+**Destination restore.** Ops are gathers and unit-stride loads of one line,
+with or without an agnostic fill. The line faults in translation or is read,
+and its beat is good or an error. The AGU sends the restore information to wb
+when a gather's pass starts. wb keeps per tag the lines expected, the pass
+end, the error and the restore state. When a gather with an error has ended
+with nothing outstanding, wb raises a restore request, and it completes the
+gather after the last restore fill has been written. The AGU takes a request
+only between passes and never starts a pass while one waits. It reads the
+``NREG`` old registers through port A one at a time (a read goes out only when
+its landing register is free, because port A cannot stall) and offers each
+fill to wb on the fill channel that agnostic fills also use. wb accepts a fill
+into a write stage and writes it in a later step. Kill drops, by tag, wb's
+state, the restore job, the port-A read, the offered fill and the write stage.
+The model checks that wb never counts or writes for another op that holds the
+same tag, that no VRF write comes from a killed or completed op, that a gather
+completes only after ``NREG`` restore writes, that only gathers are restored,
+that every op that is not killed completes exactly once, and that nothing
+deadlocks.
+
+**Wide list loads.** Up to three ops of one line each in a three-entry op
+table. There are two tags, so the tag of a committed store that has not left
+ord is reused. A store completes at its check, trapping at its line or not,
+writes after commit and then leaves ord. A list load reads when no store that
+the age matrix marks as older is in ord, and leaves ord when it reads. At
+allocation ord writes the new entry's row from the valid entries and clears
+its column in every other row. The model checks that a list load never reads
+while an older store still has to write, that the age matrix agrees with the
+dispatch order, and that nothing deadlocks.
+
+.. list-table:: Gather model sizes
+   :header-rows: 1
+
+   * - Item
+     - Ordered issue
+     - Checked frames
+     - Restore
+     - Wide loads
+   * - Ops live, dispatched per round
+     - 2, 3
+     - 2, 2
+     - 2, 3
+     - 3, 4
+   * - Lines per op
+     - 2
+     - 2
+     - 1
+     - 1
+   * - Tags
+     - 2
+     - 2
+     - 2
+     - 2
+   * - Read IDs, tracker entries
+     - 3, 2
+     - none
+     - 3, none
+     - none
+   * - Other
+     - line stream of 2 items
+     - 2 pages, 2 frames, 1 page-table change per round
+     - 2 restore fills per gather
+     - 3 op-table entries
+   * - Kills per round
+     - 1
+     - 1
+     - 1
+     - 1
+
 Results
 -------
 
-Both models were run with rumur 2025.02.02 on eight threads, through
-``make model``.
+The models were run with rumur 2025.02.02 on two threads, through
+``make model``. The gather model's line is the sum of its four parts.
 
 .. list-table:: Model runs
    :header-rows: 1
@@ -147,28 +269,65 @@ Both models were run with rumur 2025.02.02 on eight threads, through
      - Time
      - Result
    * - messages
-     - 1,950,610
-     - 8,915,136
-     - 45 s
+     - 3,901,252
+     - 18,550,842
+     - 81 s
      - no error found
    * - pipeline
-     - 385,214
-     - 5,496,812
-     - 83 s
+     - 770,428
+     - 9,210,900
+     - 150 s
      - no error found
+   * - gather
+     - 4,031,856
+     - 20,157,075
+     - 159 s
+     - no error found
+
+Each part of the gather model was also run alone, by building a copy with
+only its start state.
+
+.. list-table:: Gather model parts run alone
+   :header-rows: 1
+
+   * - Part
+     - States
+     - Time
+   * - ordered issue
+     - 926,686
+     - 24 s
+   * - checked load frames
+     - 2,806,698
+     - 111 s
+   * - destination restore
+     - 245,284
+     - 7 s
+   * - wide list loads
+     - 53,188
+     - 2 s
+
+The ``no kill`` step was added to the message and pipeline models together
+with the gather model, which roughly doubled their state counts. Before it,
+on eight threads, the message model explored 1,950,610 states in 45 s and the
+pipeline model 385,214 states in 83 s. Neither run, before or after, found an
+error.
 
 Two faults were planted in copies of the message model to confirm that its
 properties fire: wb writing without looking at the discard bit, and a kill
 that does not set the discard bit of an ID still waiting for ARREADY. Both
-were reported as a killed tag reaching wb, within 3 s.
+were reported as a killed tag reaching wb, within 3 s. Faults planted in
+copies of the gather model are listed with the counterexamples below.
 
 Larger sizes did not finish within the limit. Without a limit on dispatches
 the message model passed 36 million states in 300 s (before symmetry
 reduction was used), and with three ops per round and both elements always
-active it passed 15 million states in 300 s. The pipeline model with rumur's
-liveness properties (the op table drains, each held op starts) did not finish
-its liveness proof in 290 s, which is why stuttering detection with a restart
-replaces them.
+active it passed 15 million states in 300 s. The gather model's checked-frames
+part with two page-table changes per round, and before kills were limited to
+one per round, explored 3,281,404 states in 146 s. That left too little room
+for the other parts, so it allows one change per round. The pipeline model
+with rumur's liveness properties (the op table drains, each held op starts)
+did not finish its liveness proof in 290 s, which is why stuttering detection
+with a restart replaces them.
 
 Decisions
 ---------
@@ -203,15 +362,55 @@ The models needed the following rules. The design must follow them.
   same cycle count as the beat.
 * Replies for requests of killed ops are dropped by their position in xlat's
   in-order request queue, never matched by tag.
-* The model treats a contiguous load whose pre-translation faults as wide.
-  The RTL takes the narrower rule that the faulting page adds no range to the
-  load, because that page's lines fault again in the load's own pass and are
-  never read: the TLB gives the same answer until the next fence, and a fence
-  waits for the LSU to be empty.
+* The message model treats a contiguous load whose pre-translation faults as
+  wide. The RTL takes the narrower rule that the faulting page adds no range
+  to the load. This is safe only because a checked load never translates its
+  pages again (see the gather decisions below). The earlier argument, that the
+  page faults again in the load's own pass because the TLB answers the same
+  until a fence, is wrong: the page table can change and the page-cache entry
+  can be evicted between the check and the pass without any fence (case G4
+  below).
 * A perform pass of the next committed store may start while the previous
   store still waits for B, because writes to common bytes wait in st anyway.
 * The op named during a pass starts in the cycle after the pass's last line,
   and the next op is named again when the named op is killed.
+
+The gather model added these.
+
+* rtrk keeps one register for the ordered read that still waits for its
+  beat, and st one for the ordered write that waits for its B. The register is
+  cleared only by that ID's R beat or that entry's B. A read timeout, a kill
+  and the discard bit leave it set, so the first ordered line after a killed
+  ordered op waits for the killed op's last beat (cases G1 and G2).
+* By the same rule a write timeout does not release the ordered write
+  register, and the tracker entry stays allocated until its late B. The
+  interface does not say yet what a write timeout does to its entry. This was
+  not modeled.
+* A held ordered line stops the line stream behind it in xlat, loads and
+  stores alike. That cannot deadlock, because the hold waits only for a
+  response from the slave.
+* A checked load never translates its checked pages again, including a page
+  whose check faulted. Because ord does not know a load's mask, the trap
+  element of a faulted page is found in the pass: the pass sends no line for
+  that page and binds the fault to its lowest active element. The model binds
+  it at the check, which gives the same element.
+* A checked load whose active elements all lie on a faulted page still ends
+  its pass, with an end item only, and traps (case G3).
+* The frames property is by physical address. When a load and a store use
+  one virtual page and the page table changes between their checks, they can
+  get different frames, and the load then reads its own frame without
+  waiting. RISC-V allows this without an SFENCE.VMA, and the core fences after
+  page-table changes.
+* wb keeps consuming beats and accepting fills of every tag while a restore
+  request waits. If it refused agnostic fills, a pass whose fill waits could
+  never end, and the AGU takes a request only between passes (case G5).
+* wb clears a tag's restore information when the tag completes and when it is
+  killed (case G6). It completes a gather after its last restore fill has been
+  written, not when that fill is accepted (case G7).
+* In the kill cycle the AGU drops the restore job, the port-A read and the
+  offered fill of a killed tag (case G8).
+* When ord allocates an entry it clears the entry's column in every other row
+  of the age matrix (case G10).
 
 Counterexamples and their tests
 -------------------------------
@@ -248,6 +447,99 @@ and the bound checker, not a test.
      - The load issues no AR for line L until B has returned and the store
        has left ord. The load returns the store's data.
 
+The gather model met two counterexamples while it was written (G3 and G9).
+In both the model was wrong and the design rule covered the case. To confirm
+that its properties fire, one fault was then planted per rule the RTL could
+get wrong, each in a copy of the model with only the part concerned, and each
+was reported within 8 s. The traces of the planted faults are cases the RTL
+can get wrong, so they are directed tests too. G4 is the old rule for a load
+whose check faults, and its trace shows that rule was unsafe (see Decisions).
+A further planted fault, a load pass that translates every checked page
+again, was reported with a page-table change between the load's and the
+store's checks. Its test is G4's.
+
+.. list-table:: Cases from the gather model
+   :header-rows: 1
+   :widths: 5 25 35 35
+
+   * - ID
+     - Found by
+     - Sequence and timing
+     - Expected outcome
+   * - G1
+     - planted: rtrk clears the ordered read register on a read timeout
+     - Minimum read watchdog limit. An ordered gather (``vloxei64``) with
+       elements on two lines A and B. AXI holds the read of A past the limit
+       and returns it later.
+     - The AR of B is raised only after the late R beat of A. The gather
+       traps with an access fault at A's lowest element.
+   * - G2
+     - planted: a kill clears the ordered read register
+     - Ordered gather X (tag 3) issues its read of line A, and AXI holds the
+       beat. X is killed. Ordered gather Y reuses tag 3 and has its first
+       line on B.
+     - Y raises no AR until A's beat has arrived. A's beat is discarded, its
+       ID is freed after it, and Y completes with memory data.
+   * - G3
+     - model, while written
+     - A store to page 0 is in ord, so a younger masked ``vle64`` is checked.
+       The load's only active element lies on page 1, which is unmapped.
+     - The load's pass sends only its end item, no AR, and the load traps
+       with a load page fault at that element.
+   * - G4
+     - planted: the old rule, which translates a faulted check page again in
+       the pass
+     - Page 0 unmapped. A store to line 1 of page 1 (frame F) is committed
+       and its B held. A younger ``vle64`` of line 1 of page 0 is checked,
+       and page 0 faults. Page 0 is then mapped to F before the load's pass,
+       with no fence (the page cache holds no entry for a fault).
+     - The load traps with a load page fault at its first active element on
+       page 0 and sends no AR to F. Under the old rule it read F before the
+       store's write and completed as done.
+   * - G5
+     - planted: wb refuses agnostic fills while a restore request waits
+       (deadlock)
+     - A gather faults in translation. Before wb raises its restore
+       request, the AGU starts the pass of a tail-agnostic unit-stride load
+       whose fill is then offered to wb.
+     - The fill is accepted, the load's pass ends, the AGU takes the restore,
+       and both ops complete.
+   * - G6
+     - planted: wb keeps the restore information of a tag after completion
+     - A gather with tag 5 completes without trap and is committed. A
+       unit-stride load reuses tag 5 and faults.
+     - The load traps with no port-A read of the gather's VDOLD and no
+       restore write.
+   * - G7
+     - planted: wb completes when the last restore fill is accepted
+     - A gather with EMUL 2 traps, so two restore fills are sent.
+     - The completion comes after the VRF write of the second restore fill.
+   * - G8
+     - planted: the AGU keeps a killed tag's restore job
+     - A trapping gather (tag 2) is killed after the AGU has taken its
+       restore request. A new gather reuses tag 2.
+     - No VRF write to the killed gather's destination after the kill
+       cycle. The new gather's lines and completion are its own.
+   * - G9
+     - model, while written
+     - A list load's only beat arrives in the cycle its kill arrives, and
+       the tag is reused by a new list load.
+     - No completion for the killed load. The new load completes with its
+       own data.
+   * - G10
+     - planted: allocation writes the new entry's age row but leaves its
+       column in the other rows (deadlock)
+     - Store S1 (trapped at element 0) in entry 1, a younger list load L in
+       entry 0. S1 is committed and leaves. A store S2, younger than L, is
+       allocated entry 1.
+     - L is not held by S2. L completes, then S2 is committed and performs.
+   * - G11
+     - planted: the list-load hold looks only at uncommitted stores
+     - A ``vse64`` to line A is committed and its B held. A younger
+       ``vluxei64`` reads line A.
+     - The gather raises no AR until the store's B has returned and the
+       store has left ord, and it returns the store's data.
+
 What the models leave out
 -------------------------
 
@@ -269,5 +561,21 @@ lets wb consume a beat in its arrival cycle, and may return a beat before its
 TLB reply. It does not model VRF port A, prefetch, capture timing or fence.
 At most four ops are dispatched per round.
 
+The gather model leaves out the following. In the ordered-issue part:
+translation faults, masks, read errors other than the timeout, write
+timeouts, strobe overlap in the write tracker, and more than one kill per
+round. In the checked-frames part: TLB latency and miss-retry (a check or a
+translation is one step, both pages of a check in the same step), more than
+one page-table change per round, wide stores and list loads, split elements,
+and the AXI side (a store's write is one step from AW to B). In the restore
+part: more than one line per op, byte masks of the restore fills (only their
+number is counted), store capture on port A, more than one port-A read in
+flight, and the completion arbiter beyond its kill suppression. In the
+wide-loads part: more than one line per op and the timing of a store's check
+and capture. Its stores complete in the step of their check. Every part
+allows one kill per round, and the line stream, the ID free list and wb are
+reduced to what each part needs.
+
 The fence acceptance rule (no op held, no write or TLB request outstanding) is
-not checked by either model.
+not checked by any model. The checked-frames part only lets a fence happen
+when no op is held.

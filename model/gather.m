@@ -22,7 +22,6 @@ type
   Trk: scalarset(NTRK);
   Tag: scalarset(NTAG);
   RegCount: 0..NREG;
-  Reg: 0..NREG-1;
   StreamCount: 0..NSTREAM;
   Ent: 0..NENT-1;
   Vpn: 0..1;

@@ -91,6 +91,7 @@ var
   ntlb: TlbCount;
   trk: array [Trk] of TrkRec;
   kill_pending: boolean;
+  may_kill: boolean;         -- cleared for the rest of the round by "no kill"
   budget: 0..NDISP;
 
 -- helpers
@@ -242,6 +243,7 @@ begin
   aliased := false;
   nops := 0;
   kill_pending := false;
+  may_kill := true;
   budget := NDISP;
   ntlb := 0;
   undefine tlb;
@@ -255,6 +257,7 @@ begin
   aliased := true;
   nops := 0;
   kill_pending := false;
+  may_kill := true;
   budget := NDISP;
   ntlb := 0;
   undefine tlb;
@@ -311,7 +314,7 @@ ruleset i: OpIdx do
   end;
 
   rule "kill"
-    !kill_pending & op[i].valid & !op[i].committed & !op[i].doomed
+    may_kill & !kill_pending & op[i].valid & !op[i].committed & !op[i].doomed
   ==>
   begin
     for j: OpIdx do
@@ -323,6 +326,15 @@ ruleset i: OpIdx do
     kill_pending := true;
   end;
 endruleset;
+
+-- A kill of the stuck op is otherwise always possible, so a stall would never
+-- show as a deadlock.
+rule "no kill"
+  may_kill
+==>
+begin
+  may_kill := false;
+end;
 
 -- registered kill mask, one cycle after the kill
 rule "kill apply"
@@ -643,4 +655,5 @@ rule "drained"
 ==>
 begin
   budget := NDISP;
+  may_kill := true;
 end;

@@ -65,6 +65,7 @@ var
   xlat: array [0..NCRED-1] of XlatRec;
   nxlat: Cred;
   kill_reg: OpOpt;
+  may_kill: boolean;     -- cleared for the rest of the round by "no kill"
   budget: 0..NDISP;
 
 -- helpers
@@ -213,6 +214,7 @@ begin
   for x: 0..NCRED-1 do xlat[x].op := NOP; end;
   nxlat := 0;
   kill_reg := NOP;
+  may_kill := true;
   budget := NDISP;
 end;
 
@@ -223,7 +225,7 @@ end;
 ruleset disp: 0..4; kill: 0..NOP; commit: boolean; reply: boolean;
         beat: 0..NID; bresp: 0..NTRK do
   rule "cycle"
-    (kill = NOP | (live(kill) & !op[kill].committed
+    (kill = NOP | (may_kill & live(kill) & !op[kill].committed
                    & kill_reg = NOP))
     & (!commit | exists i: OpIdx do
                    live(i) & !op[i].committed & op[i].completed
@@ -404,6 +406,15 @@ ruleset disp: 0..4; kill: 0..NOP; commit: boolean; reply: boolean;
   end;
 endruleset;
 
+-- A kill of the stuck op is otherwise always possible, so a stall would never
+-- show as a deadlock.
+rule "no kill"
+  may_kill
+==>
+begin
+  may_kill := false;
+end;
+
 -- slot, image, ID and tracker accounting
 
 invariant "store slots"
@@ -441,4 +452,5 @@ rule "drained"
 ==>
 begin
   budget := NDISP;
+  may_kill := true;
 end;

@@ -59,7 +59,7 @@ runs, in order:
 | `make coverage` | line, branch and cover-point coverage of the RTL over the same runs as `make test` |
 | `make mutants` | the 29 one-line deliberate test bugs of `dv/mutants/table.tsv`, each applied to a copy of the RTL and run against the test that must catch it |
 
-`make model` runs the two Murphi protocol models outside CI (it needs the `rumur` package). `.ci/run` installs what the flow needs and calls `make ci`.
+`make model` runs the three Murphi protocol models outside CI (it needs the `rumur` package). `.ci/run` installs what the flow needs and calls `make ci`.
 
 | Folder | Contents |
 | --- | --- |
