@@ -55,12 +55,12 @@ type
     perform: Pass;
     gen: LnCount;       -- lines sent by the AGU
     trap: LnCount;
-    checked: Pass;      -- P_WAIT: no check needed or not yet, P_END: done
+    checked: Pass;      -- P_END once the load check is done
     needs_check: boolean;
     check_trap: LnCount;
     ln: array [Ln] of LnRec;
-    indexed: boolean;   -- RESTORE: gather, else unit-stride
-    fill: boolean;      -- RESTORE: the pass has an agnostic fill
+    indexed: boolean;   -- RESTORE, gather rather than unit-stride
+    fill: boolean;      -- RESTORE, the pass has an agnostic fill
     fill_sent: boolean;
     restored: RegCount; -- ghost, restore fills written
     ent: Ent;
@@ -160,7 +160,7 @@ var
   -- WIDE
   ent_valid: array [Ent] of boolean;
   ent_op: array [Ent] of OpIdx;
-  age: array [Ent] of array [Ent] of boolean;   -- age[e][f]: f is older
+  age: array [Ent] of array [Ent] of boolean;   -- f is older than e
 
 -- shared helpers
 
@@ -332,7 +332,7 @@ begin
   start(WIDE, 4);
 end;
 
--- core: commit the oldest completed op, kill any uncommitted op
+-- core commits the oldest completed op, kills any uncommitted op
 
 function live_limit(): Count;
 begin
@@ -384,7 +384,7 @@ begin
   may_kill := false;
 end;
 
--- kill takes effect one step later; every unit drops its items by tag
+-- kill takes effect one step later, every unit drops its items by tag
 rule "kill apply"
   kill_pending
 ==>
@@ -453,7 +453,7 @@ begin
 end;
 
 ------------------------------------------------------------------------------
--- ORDER: ordered indexed issue
+-- ORDER, ordered indexed issue
 
 ruleset i: OpIdx; t: Tag; k: Kind do
   rule "order dispatch"
@@ -535,7 +535,7 @@ begin
   undefine stream[nstream];
 end;
 
--- rtrk takes the head load line; one AR register
+-- rtrk takes load lines from the stream head, one AR register
 ruleset r: Rid do
   rule "order ar raise"
     part = ORDER & nstream > 0 & rid[r].state = ID_FREE
@@ -638,7 +638,7 @@ ruleset r: Rid do
   end;
 endruleset;
 
--- st takes the head store line; AW and W in one step
+-- st takes store lines from the stream head, AW and W in one step
 ruleset t: Trk do
   rule "order aw"
     part = ORDER & nstream > 0 & !trk[t].valid & is_store(stream[0].op)
@@ -720,9 +720,9 @@ begin
 end;
 
 ------------------------------------------------------------------------------
--- FRAMES: checked contiguous load frames
+-- FRAMES, checked contiguous load frames
 
--- page cache first, then the page table; faults are not cached
+-- page cache first, then the page table, faults not cached
 procedure translate(v: Vpn; var f: Frame);
 begin
   if pc[v].valid then
@@ -736,7 +736,7 @@ begin
   end;
 end;
 
--- masks: both lines or line 1 only; pages (0, 0), (0, 1) or (1, 1)
+-- masks both lines or line 1 only, pages (0, 0), (0, 1) or (1, 1)
 ruleset i: OpIdx; t: Tag; st: boolean; mask: 2..3; pagesel: 0..2 do
   rule "frames dispatch"
     part = FRAMES & lowest_free(i) & budget > 0 & nops < live_limit()
@@ -898,7 +898,7 @@ ruleset i: OpIdx do
   end;
 endruleset;
 
--- environment: page-table change, page-cache eviction, fence when idle
+-- page-table change, page-cache eviction, fence when idle
 ruleset v: Vpn; f: Frame do
   rule "remap"
     part = FRAMES & remaps > 0 & map[v] != f
@@ -937,7 +937,7 @@ begin
 end;
 
 ------------------------------------------------------------------------------
--- RESTORE: destination restore of trapping gathers
+-- RESTORE, destination restore of trapping gathers
 
 ruleset i: OpIdx; t: Tag; idx: boolean; fill: boolean do
   rule "restore dispatch"
@@ -1186,7 +1186,7 @@ begin
 end;
 
 ------------------------------------------------------------------------------
--- WIDE: list loads behind older stores, age matrix in ord
+-- WIDE, list loads behind older stores, age matrix in ord
 
 ruleset i: OpIdx; t: Tag; st: boolean; e: Ent do
   rule "wide dispatch"
