@@ -46,6 +46,7 @@ test-top:
 -include formal/formal.mk
 -include dv/coverage.mk
 -include dv/mutants/mutants.mk
+-include syn/synth.mk
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,41 @@
+# OpenROAD flow configuration of ojv_lsu on ASAP7
+#
+# make synth copies this file, the SDC and the sources of rtl/ojv_lsu_syn.f
+# into build/synth and runs the flow there, so every path below is relative to
+# the copy.
+
+SYNTH_COPY_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+
+export PLATFORM    = asap7
+export DESIGN_NAME = ojv_lsu
+
+# Sources from the synthesis file list
+SYNTH_FILE_LIST := $(shell cat $(SYNTH_COPY_DIR)/src/ojv_lsu_syn.f)
+
+export VERILOG_FILES        = $(addprefix $(SYNTH_COPY_DIR)/src/,$(filter %.v,$(SYNTH_FILE_LIST)))
+export VERILOG_INCLUDE_DIRS = $(addprefix $(SYNTH_COPY_DIR)/src/,$(patsubst +incdir+%,%,$(filter +incdir+%,$(SYNTH_FILE_LIST))))
+export VERILOG_DEFINES      = $(patsubst +define+%,-D%,$(filter +define+%,$(SYNTH_FILE_LIST)))
+export SDC_FILE             = $(SYNTH_COPY_DIR)/constraints.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+
+# Register-file macros behind ojv_ram_macro
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef \
+                         $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+
+# Corners
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+
+# No adder map, so adds stay generic logic that ABC can restructure. Mapped
+# full and half adder cells are not optimized afterwards and ASAP7 has few
+# drive strengths of them.
+export ADDER_MAP_FILE :=
