@@ -13,3 +13,4 @@ Oujda-VLSU
    formal
    coverage
    mutants
+   synthesis

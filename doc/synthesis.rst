@@ -1,0 +1,167 @@
+Synthesis
+=========
+
+We synthesize the full-size ``ojv_lsu`` (VLEN 512, 64 read IDs, 32 store slots) flat with the stock OpenROAD flow on ASAP7 and time the netlist at the slow corner against the 425 MHz clock (2350 ps). ``make synth`` runs it. It is not part of ``make ci``, because it needs the flow (``FLOW_HOME`` must name the ``flow`` folder of OpenROAD-flow-scripts) and takes about a quarter of an hour.
+
+Build
+-----
+
+``make synth`` copies what the flow needs into ``build/synth``: the sources named in ``rtl/ojv_lsu_syn.f`` with ``ojv_defs.vh``, and ``syn/config.mk``, ``syn/constraints.sdc`` and ``syn/synth_report.tcl``. It then calls the flow's ``synth`` step there with ``WORK_HOME`` set to ``build/synth/flow`` and four cores, so that results, logs and reports land under ``build/synth/flow`` and nothing is written into the source tree or into ``FLOW_HOME``. Last, ``synth_report.tcl`` loads the netlist into OpenROAD through the flow's ``run`` target and writes two reports to ``build/synth/flow/reports/asap7/ojv_lsu/base``:
+
+* ``synth_summary.rpt`` holds the cell and macro count, the area, WNS and TNS at the slow corner, the number of failing endpoints, the five worst endpoints and the worst register-to-register path. ``make synth`` prints it.
+* ``synth_paths_wc.rpt`` holds the same five paths in full, with slews, loads and fanout.
+
+The target fails when a flow step fails, when a step runs longer than ``SYNTH_TIMEOUT`` (5400 s), or when a line of the summary or one of the five paths is missing.
+
+The file list is read from ``rtl/ojv_lsu_syn.f`` (files, include folder and the ``OJV_SYNTH_MACROS`` define), so the synthesis build never keeps its own copy of it. The main settings of ``syn/config.mk`` are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 30 45
+
+   * - Setting
+     - Value
+     - Note
+   * - ``SYNTH_HDL_FRONTEND``
+     - ``slang``
+     - the same front end as ``make lint`` and ``make elab``
+   * - ``SYNTH_ARGS``
+     - ``-noabc``
+     - skips the generic ABC pass inside Yosys' ``synth``, because the flow maps to ASAP7 cells with its own ABC run afterwards
+   * - ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``
+     - ``fakeregfile_64x64``, ``fakeregfile_128x64``
+     - the register-file macros that ``ojv_ram_macro`` instantiates
+   * - ``CORNER``, ``CORNERS``
+     - ``WC``, ``WC BC``
+     - synthesis maps against the slow libraries
+   * - ``WC_LIB_FILES``, ``BC_LIB_FILES``
+     - the corner's NLDM libraries and ``ADDITIONAL_LIBS``
+     - so the macros are timed at both corners
+   * - ``MACRO_PLACE_HALO``, ``GDS_ALLOW_EMPTY``
+     - ``2 2``, ``fake.*``
+     - for a later layout: a 2 µm ring around each macro, and no GDS needed for the macros
+   * - ``ADDER_MAP_FILE``
+     - empty
+     - adds stay generic logic that ABC can restructure, because mapped full and half adders are not optimized afterwards
+
+Register-file macros
+--------------------
+
+The synthesis build defines ``OJV_SYNTH_MACROS``, so ``ojv_ram_1r1w`` hands every array of more than 4,096 bits to ``ojv_ram_macro``, which tiles it with 64-bit wide 1R1W register files. No array is deeper than 64 words, so every tile of this build is a ``fakeregfile_64x64``. The 128x64 macro is listed in the configuration because the wrapper picks it for depths of 65 to 128.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Unit
+     - Words x bits
+     - Tiles
+   * - Reassembly buffer
+     - ``ojv_rtrk``
+     - 64 x 512
+     - 8
+   * - Read descriptors
+     - ``ojv_rtrk``
+     - 64 x 87
+     - 2
+   * - Store data slots
+     - ``ojv_st``
+     - 32 x 512
+     - 8
+   * - Operand images
+     - ``ojv_st``
+     - 16 x 512
+     - 8
+
+The reassembly and store buffers are 512 bits wide until SECDED is built. With the 64 check bits each of them will take nine tiles.
+
+The pins of both macros in their LEF and Liberty views are ``rclk``, ``wclk``, ``ren_in``, ``raddr_in``, ``rdata_out``, ``wen_in``, ``waddr_in``, ``wdata_in`` and ``wmask_in``, with 6 address bits on the 64x64 macro, 7 on the 128x64 macro, and 64 data and mask bits. They match the simulation models ``syn/fakeregfile_64x64.v`` and ``syn/fakeregfile_128x64.v`` that ``make lint`` reads with the synthesis build. Note that the macros' Liberty files describe one typical corner only (0.7 V, 25 C), so the same macro timing is used at WC and BC, and OpenSTA warns that the library already exists when the BC corner reads it.
+
+Constraints
+-----------
+
+``syn/constraints.sdc`` is the one SDC for synthesis and for a later layout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Constraint
+     - Value (ps)
+   * - ``clk``
+     - clock ``clk``, period
+     - 2350
+   * - every other input, ``rst_n`` included
+     - ``set_input_delay -max`` / ``-min``
+     - 705 / 50
+   * - every output
+     - ``set_output_delay -max`` / ``-min``
+     - 705 / 50
+
+Every neighbor of the block (core, VRF, TLB, AXI fabric, APB) launches and captures on ``clk`` through its own flops and some wiring, so we give it 30% of the period on each side and keep 70% for the block. A path that runs straight from an input to an output therefore has 40% of the period (940 ps). The 50 ps minimum stands for the shortest delay outside the block, so that hold repair in layout also covers the port paths. The SDC has no timing exception.
+
+The synthesized netlist has no placement and therefore no wire load, and its reset tree is buffered only by ABC. The report script keeps paths that start at ``rst_n`` out of WNS, TNS and the path list, because their real buffering comes with placement, and reports their worst slack on a line of its own. Only paths that start at ``rst_n`` are left out, and a data path that runs through the same reset gates is still timed. This exception lives in the report script, not in the SDC, so layout times the reset paths in full.
+
+Results
+-------
+
+Measured by ``make synth`` on the current RTL, with Yosys 0.69 and the OpenROAD flow. The run took about 14 minutes, 13 of them in Yosys (mostly ABC), and Yosys peaked at 2.2 GB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells, macros included
+     - 223,336
+   * - Macros (``fakeregfile_64x64``)
+     - 26
+   * - Area of cells and macros
+     - 35,551 µm²
+   * - WNS at WC
+     - -197.9 ps
+   * - TNS at WC
+     - -197.9 ps
+   * - Failing endpoints at WC
+     - 1
+   * - Worst slack of paths from ``rst_n`` at WC
+     - +262.3 ps
+   * - Worst register-to-register slack at WC
+     - +647.3 ps
+   * - Max slew / max capacitance violations
+     - 88 / 3
+
+The five worst endpoints at WC:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Start
+     - End
+     - Slack (ps)
+   * - ``s_kill_tag[0]``
+     - ``m_cpl_valid``
+     - -197.9
+   * - ``s_kill_tag[0]``
+     - ``u_wb.u_cplq_w.mem_reg[11][0]``
+     - +133.1
+   * - ``s_kill_tag[0]``
+     - ``u_wb.u_cplq_w.mem_reg[11][1]``
+     - +133.1
+   * - ``s_kill_tag[0]``
+     - ``u_wb.u_cplq_w.mem_reg[11][2]``
+     - +133.1
+   * - ``s_kill_tag[0]``
+     - ``u_wb.u_cplq_w.mem_reg[11][3]``
+     - +133.1
+
+The one failing path runs from the kill port to the completion port within the same cycle. In ``ojv_disp`` the tag selects ``held_reg`` and ``seq_reg`` (64 to 1), 64 sequence distances are formed into ``kill_now_mask``, and ``ojv_cpl_arb`` selects the output tag's bit of that mask (64 to 1) to gate ``m_cpl_valid``. The interface requires that no completion is seen in the cycle of its kill, so the gate must stay combinational, but the path can be cut down to one compare: ``ojv_cpl_arb`` can keep the sequence number of the registered completion beside it and compare that alone with ``seq_reg[s_kill_tag]``.
+
+The next four endpoints start at the same port and pass with 133 ps, which wire delay can take away. There ``kill_now_mask`` drops killed offers before the round-robin grant, and the grant returns to ``ojv_wb`` as ``wcpl_ready``, which pops its completion queue ``u_cplq_w``. The grant does not need this cycle's kill, because a completion granted in the cycle of its kill is held back at the output one cycle later by the registered ``kill_mask``. Dropping ``kill_now_mask`` from the offers would take the kill port off these paths.
+
+Register-to-register paths have at least 647 ps of slack (the worst runs from ``u_st.u_asm.in_rel_reg[0]`` to ``u_st.u_cap.st_free_slots[5]``), so the pipeline as built has room for wire delay. These slacks will shrink in layout, because the netlist has no wire parasitics yet and its high-fanout nets are buffered only by ABC. The 88 slew and 3 capacitance violations are left for the flow's design repair in layout.
+
+Layout size
+-----------
+
+The full design has 223,336 cells, well past the 40,000 at which a layout is still run whole. A layout will therefore run at reduced size or unit by unit, from this configuration and SDC.
