@@ -2,18 +2,20 @@
 //
 // Three sources offer completions; we take one per cycle, round robin, into
 // an output register. The output is suppressed combinationally when its tag
-// is killed in this cycle (kill_now_mask) or was killed in the previous cycle
-// (kill_mask), because the rule is that no completion is seen in or after the
-// cycle of the kill.
+// is killed in this cycle or was killed in the previous cycle (kill_mask),
+// because the rule is that no completion is seen in or after the cycle of the
+// kill.
 
 `include "ojv_defs.vh"
 module ojv_cpl_arb (
     input wire clk,
     input wire rst_n,
 
-    input wire                     kill_valid,
-    input wire [`OJV_NUM_TAGS-1:0] kill_mask,
-    input wire [`OJV_NUM_TAGS-1:0] kill_now_mask,
+    input  wire                     kill_valid,
+    input  wire [`OJV_NUM_TAGS-1:0] kill_mask,
+    input  wire [`OJV_NUM_TAGS-1:0] kill_now_mask,
+    input  wire                     kill_out_now,
+    output wire [   `OJV_TAG_W-1:0] pick_tag,
 
     input  wire                    a_valid,
     output wire                    a_ready,
@@ -147,9 +149,12 @@ module ojv_cpl_arb (
     end
   end
 
-  // Kill filter
+  // Kill filter. disp tells from the tag picked in the previous cycle
+  // whether this cycle's kill removes the output, so the incoming kill tag
+  // needs one lookup on its way to m_cpl_valid.
+  assign pick_tag = out_rec_next[REC_W-1-:`OJV_TAG_W];
   assign out_tag = out_rec_reg[REC_W-1-:`OJV_TAG_W];
-  assign out_killed = killed(out_tag);
+  assign out_killed = kill_out_now | (kill_valid & kill_mask[out_tag]);
 
   assign m_cpl_valid = rst_n & out_valid_reg & ~out_killed;
   assign {m_cpl_tag, m_cpl_trap, m_cpl_cause, m_cpl_vstart, m_cpl_vl_valid, m_cpl_vl} = out_rec_reg;

@@ -139,6 +139,8 @@ module ojv_lsu #(
   wire                       kill_valid;
   wire [  `OJV_NUM_TAGS-1:0] kill_mask;
   wire [  `OJV_NUM_TAGS-1:0] kill_now_mask;
+  wire                       kill_out_now;
+  wire [     `OJV_TAG_W-1:0] cpl_pick_tag;
   wire [        NUM_OPS-1:0] kill_ent;
 
   // disp to ord
@@ -363,6 +365,8 @@ module ojv_lsu #(
       .kill_valid   (kill_valid),
       .kill_mask    (kill_mask),
       .kill_now_mask(kill_now_mask),
+      .cpl_pick_tag (cpl_pick_tag),
+      .kill_out_now (kill_out_now),
       .op_valid     (op_valid),
       .op_ready     (op_ready),
       .op_rec       (op_rec),
@@ -772,6 +776,8 @@ module ojv_lsu #(
       .kill_valid    (kill_valid),
       .kill_mask     (kill_mask),
       .kill_now_mask (kill_now_mask),
+      .kill_out_now  (kill_out_now),
+      .pick_tag      (cpl_pick_tag),
       .a_valid       (dcpl_valid),
       .a_ready       (dcpl_ready),
       .a_tag         (dcpl_tag),
