@@ -2200,6 +2200,196 @@ task automatic test_ref_model_list();
   ref_mem.delete();
 endtask
 
+// Protocol model case G2: an ordered gather killed while its read waits; a new
+// ordered gather on the same tag raises no AR before that beat
+task automatic test_ordered_gather_kill_reuse();
+  list_models();
+  redispatch_percent = 0;
+  for (int round = 0; round < 8; round++) begin
+    longint unsigned base = region_addr(PAGE * (2 + round));
+    longint unsigned values[$];
+    longint unsigned pa, line_a, held_r = 0;
+    int killed_tag;
+    wait_ops_done();
+    values.push_back(64'd0);
+    values.push_back(64'd256);
+    set_indices(24, 8, values);
+    void'(translate(base, 0, pa));
+    line_a = pa >> 6;
+    rd_hold.delete();
+    rd_hold[line_a] = 150;
+    u_axi.ar_log.delete();
+    u_axi.r_log.delete();
+    u_axi.log_events = 1;
+    push(mk_list(0, 3, 64, 64, 8, 0, 2, 0, 1, 0, 0, base, 0, 8, 24));
+    wait_reads(1, 500, "ordered gather X");
+    killed_tag = rob[0].tag;
+    kill_request_seq = rob[0].seq;
+    while (kill_request_seq >= 0) @(posedge clk);
+
+    // Y takes the freed tag; its lines are elsewhere
+    push(mk_list(0, 3, 64, 64, 8, 0, 2, 0, 1, 0, 0, base + 64'd1024, 0, 8, 24));
+    while (!(rob.size() != 0 && rob[0].accepted)) @(posedge clk);
+    if (rob[0].tag != killed_tag) fail("tb: the second gather did not reuse the killed tag");
+    drain();
+    u_axi.log_events = 0;
+    foreach (u_axi.r_log[n]) if (u_axi.r_log[n].line == line_a) held_r = u_axi.r_log[n].at;
+    if (held_r == 0) fail($sformatf("round %0d: no R beat of the killed gather's line", round));
+    foreach (u_axi.ar_log[n])
+      if (u_axi.ar_log[n].line != line_a && u_axi.ar_log[n].at < held_r)
+        fail($sformatf("round %0d: AR of line %h at cycle %0d, before the killed gather's beat at %0d",
+                       round, u_axi.ar_log[n].line << 6, u_axi.ar_log[n].at, held_r));
+  end
+  rd_hold.delete();
+endtask
+
+// Protocol model case G5: a gather faults while a tail-agnostic load's fill
+// waits for wb; both complete
+task automatic test_gather_fault_with_fill();
+  longint unsigned hole = REGION_VA + 9 * PAGE;
+  longint unsigned values[$];
+  list_models();
+  map_page(hole >> 12, 0, 0, 0, 0, 0);
+  for (int i = 0; i < 16; i++) values.push_back(longint'(8 * $urandom_range(60)));
+  values[3] = 64'd4096 + 64'd64;
+  set_indices(24, 8, values);
+  for (int n = 0; n < 16; n++) begin
+    push(mk_list(0, 1 + 2 * (n % 2), 64, 64, 16, 0, 16, 0, 1, 1, 1, hole - PAGE, 0, 8, 24));
+    push(mk_op(0, UMOP_NORMAL, 32, 32, 8, 1 + $urandom_range(10), 0, 1, 1, 1,
+               region_addr(PAGE * (1 + $urandom_range(6))), 16));
+    wait_ops_done();
+  end
+endtask
+
+// Protocol model case G6: a unit-stride load on the tag of a committed gather
+// traps without a port-A read or a restore
+task automatic test_restore_tag_reuse();
+  longint unsigned hole = REGION_VA + 9 * PAGE;
+  longint unsigned values[$];
+  list_models();
+  map_page(hole >> 12, 0, 0, 0, 0, 0);
+  for (int i = 0; i < 8; i++) values.push_back(longint'(8 * $urandom_range(100)));
+  set_indices(24, 8, values);
+  for (int n = 0; n < 12; n++) begin
+    int gather_tag, gather_vdold, seq, waited = 0;
+    wait_ops_done();
+    push(mk_list(0, 1, 64, 64, 8, 0, 8, 0, 1, 0, 0, region_addr(PAGE * 2), 0, 8, 24));
+    while (!(rob.size() != 0 && rob[0].accepted)) @(posedge clk);
+    gather_tag = rob[0].tag;
+    gather_vdold = rob[0].op.vdold;
+    wait_ops_done();
+    push(mk_op(0, UMOP_NORMAL, 64, 64, 8, 8, 0, 1, 0, 0, hole - 64'd16, 8));
+    while (!(rob.size() != 0 && rob[0].accepted)) @(posedge clk);
+    if (rob[0].tag != gather_tag) fail("tb: the load did not reuse the gather's tag");
+    seq = rob[0].seq;
+    while (rob_find_seq(seq) >= 0) begin
+      @(negedge clk);
+      if (m_vrfa_valid && m_vrfa_reg == gather_vdold)
+        fail($sformatf("port-A read of p%0d, the old group of the gather that had tag %0d",
+                       m_vrfa_reg, gather_tag));
+      if (++waited > 2000) fail("tb: the load did not finish");
+    end
+  end
+endtask
+
+// Protocol model case G8: a trapping gather is killed while its restore reads
+// the old group; the tag is reused by a new gather
+task automatic test_restore_kill_reuse();
+  longint unsigned hole = REGION_VA + 9 * PAGE;
+  longint unsigned values[$];
+  int missed = 0;
+  list_models();
+  map_page(hole >> 12, 0, 0, 0, 0, 0);
+  redispatch_percent = 100;
+  for (int i = 0; i < 16; i++) values.push_back(longint'(8 * $urandom_range(100)));
+  values[2] = 64'd4096 + 64'd8;
+  set_indices(24, 8, values);
+  for (int n = 0; n < 16; n++) begin
+    int seq, vdold, waited = 0;
+    bit seen = 0;
+    wait_ops_done();
+    push(mk_list(0, 1, 64, 64, 16, 0, 16, 0, 1, 0, 0, hole - PAGE, 0, 8, 24));
+    while (!(rob.size() != 0 && rob[0].accepted)) @(posedge clk);
+    seq = rob[0].seq;
+    vdold = rob[0].op.vdold;
+
+    // Kill 0 to 2 cycles after the first port-A read of the old group
+    while (!seen && rob_find_seq(seq) >= 0 && !rob[rob_find_seq(seq)].completed) begin
+      @(negedge clk);
+      if (m_vrfa_valid && m_vrfa_reg >= vdold && m_vrfa_reg < vdold + 2) seen = 1;
+      if (++waited > 3000) fail("tb: no restore read of the trapping gather");
+    end
+    if (!seen) begin
+      missed++;
+      continue;
+    end
+    kill_request_at = now + longint'(n % 3);
+    kill_request_seq = seq;
+    waited = 0;
+    while (kill_request_seq >= 0 && rob_find_seq(kill_request_seq) >= 0 &&
+           !rob[rob_find_seq(kill_request_seq)].completed) begin
+      @(posedge clk);
+      if (++waited > 200) fail("tb: the kill of the gather was not sent");
+    end
+    if (kill_request_seq >= 0) begin
+      kill_request_seq = -1;
+      missed++;
+    end
+  end
+  kill_request_at = 0;
+  info($sformatf("%0d of 16 gathers completed before the kill at their restore", missed));
+  if (missed > 8) fail($sformatf("%0d of 16 gathers completed before their kill", missed));
+endtask
+
+// Protocol model case G10: an all-masked store leaves, a younger store takes
+// its entry, and the list load between them must not be held by it
+task automatic test_list_load_between_stores();
+  longint unsigned values[$];
+  list_models();
+  for (int i = 0; i < 8; i++) values.push_back(longint'(8 * $urandom_range(200)));
+  set_indices(24, 8, values);
+  set_arch(0, '0);
+  for (int n = 0; n < 24; n++) begin
+    longint unsigned base = region_addr(PAGE * (1 + $urandom_range(8)));
+    push(mk_op(1, UMOP_NORMAL, 64, 64, 8, 8, 0, 0, 0, 0, base, 8));
+    push(mk_list(0, 1 + 2 * (n % 2), 64, 64, 8, 0, 8, 0, 1, 0, 0, base, 0, 16, 24));
+    push(mk_op(1, UMOP_NORMAL, 64, 64, 8, 8, 0, 1, 0, 0, base + 64'd2048, 8));
+  end
+endtask
+
+// Protocol model case G11: a gather of a line whose committed store write is
+// still waiting for its B raises no AR before that B and sees the store's data
+task automatic test_gather_after_held_store();
+  longint unsigned values[$];
+  list_models();
+  for (int round = 0; round < 8; round++) begin
+    longint unsigned base = region_addr(PAGE * (2 + round) + 512);
+    longint unsigned pa, line, b_at = 0;
+    wait_ops_done();
+    values.delete();
+    for (int i = 0; i < 8; i++) values.push_back(longint'(((i % 2) ? 1024 : 0) + 8 * i));
+    set_indices(24, 8, values);
+    void'(translate(base, 1, pa));
+    line = pa >> 6;
+    wr_hold.delete();
+    wr_hold[line] = 120;
+    u_axi.ar_log.delete();
+    u_axi.b_log.delete();
+    u_axi.log_events = 1;
+    push(mk_op(1, UMOP_NORMAL, 64, 64, 8, 8, 0, 1, 0, 0, base, 8));
+    push(mk_list(0, 1, 64, 64, 8, 0, 8, 0, 1, 0, 0, base, 0, 16, 24));
+    drain();
+    u_axi.log_events = 0;
+    foreach (u_axi.b_log[n]) if (u_axi.b_log[n].line == line) b_at = u_axi.b_log[n].at;
+    if (b_at == 0) fail($sformatf("round %0d: no B for the store's line", round));
+    foreach (u_axi.ar_log[n])
+      if (u_axi.ar_log[n].line == line && u_axi.ar_log[n].at < b_at)
+        fail($sformatf("round %0d: gather AR of line %h at cycle %0d, before the store's B at %0d",
+                       round, line << 6, u_axi.ar_log[n].at, b_at));
+  end
+  wr_hold.delete();
+endtask
+
 // Each test task has one call site, because Verilator inlines tasks at every call
 task automatic run_test(string name);
   int which = -1;
@@ -2286,6 +2476,12 @@ task automatic run_test(string name);
     "perf_kill_64_reads": {which, arg0} = {32'd47, 32'd0};
     "perf_kill_64_reads_gather": {which, arg0} = {32'd47, 32'd1};
     "ref_model_list": which = 48;
+    "ordered_gather_kill_reuse": which = 49;
+    "gather_fault_with_fill": which = 50;
+    "restore_tag_reuse": which = 51;
+    "restore_kill_reuse": which = 52;
+    "list_load_between_stores": which = 53;
+    "gather_after_held_store": which = 54;
     default: fail($sformatf("unknown test %s", name));
   endcase
   case (which)
@@ -2337,6 +2533,12 @@ task automatic run_test(string name);
     46: test_perf_gather(arg0, arg1, arg2, arg3);
     47: test_perf_kill(arg0);
     48: test_ref_model_list();
+    49: test_ordered_gather_kill_reuse();
+    50: test_gather_fault_with_fill();
+    51: test_restore_tag_reuse();
+    52: test_restore_kill_reuse();
+    53: test_list_load_between_stores();
+    54: test_gather_after_held_store();
     default: test_perf(arg0, arg1);
   endcase
   drain();
