@@ -137,22 +137,22 @@ The Murphi models (see Protocol model) found no violation of the rules in the un
      - A gather's restore request waits while the AGU runs another load's pass whose agnostic fill waits for wb. If wb refuses fills while the request waits, the pass never ends and the AGU never takes the request.
      - deadlock
      - wb keeps accepting fills and consuming beats of every tag while a restore request waits.
-     - planned directed test (case G5)
+     - ``gather_fault_with_fill`` (case G5), a known issue until gathers are built
    * - P5
      - A tag's restore information outlives its gather, so a unit-stride load that reuses the tag and traps is restored from the old VDOLD. Related slips: completing at the acceptance of the last restore fill, and a restore job that survives the kill of its tag.
      - wrong result
      - wb clears the restore information at completion and kill and completes after the last restore write. The AGU drops a killed tag's restore job, port-A read and offered fill in the kill cycle.
-     - planned directed tests (cases G6, G7, G8)
+     - ``restore_tag_reuse`` (G6), ``restore_kill_reuse`` (G8) and the LMUL-2 rounds of ``gather_straddle_fault`` (G7, where the VRF monitor fails any write after the completion), known issues until gathers are built
    * - P6
      - ord allocates an entry and writes its age row but leaves its column in the other rows, so an older list load is held by a younger store that can never commit first.
      - deadlock
      - Allocation clears the entry's column in every other row.
-     - planned directed test (case G10)
+     - ``list_load_between_stores`` (case G10), a known issue until gathers are built
    * - P7
      - rtrk clears its ordered-read register on a read timeout or on a kill, so the next ordered line is issued before the outstanding beat.
      - ordering
      - The register is cleared only by the R beat of its ID.
-     - planned directed tests (cases G1, G2)
+     - ``ordered_gather_kill_reuse`` (G2), a known issue until ordered gathers are built; G1 is planned with the read watchdog
 
 Later changes
 -------------

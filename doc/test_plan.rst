@@ -121,6 +121,18 @@ These tests set the reference model to the full decode of the Interface specific
      - a completed strided store across two pages whose pages are remapped without a fence before its commit writes the frames of its check and asks the TLB nothing (S3)
    * - ``random_gather``, ``random_scatter``
      - 600 random ops each, three quarters strided, indexed and segment ops of every form and one quarter built kinds, under backpressure, random TLB latency and misses, faulting, access-fault and read-only pages, SLVERR and DECERR lines, held responses and kills; ``random_gather`` has loads only, ``random_scatter`` stores as well
+   * - ``ordered_gather_kill_reuse``
+     - protocol model case G2: an ordered gather is killed while the beat of its first line is held; a new ordered gather on the same tag raises no AR before that beat (the ordered-read rule of the Unit interfaces) and completes with memory data
+   * - ``gather_fault_with_fill``
+     - case G5: gathers that fault in translation, each followed at once by a short tail-agnostic load whose fill meets the restore request; both complete
+   * - ``restore_tag_reuse``
+     - case G6: a gather completes and commits, and a faulting unit-stride load on its tag never reads the gather's old group on port A
+   * - ``restore_kill_reuse``
+     - case G8: a trapping LMUL-2 gather is killed 0 to 2 cycles after its restore starts reading the old group, and comes back on the same tag; no write after the kill, and the new gather's results are its own
+   * - ``list_load_between_stores``
+     - case G10: an all-masked store, a gather and a younger store, 24 times; the gather must not wait for the younger store
+   * - ``gather_after_held_store``
+     - case G11: a committed ``vse64`` whose B is held 120 cycles, then a gather with half its elements on that line; no AR of the line before the B, and the gather returns the stored data
    * - ``ref_model_list``
      - the reference model alone, against cases worked by hand: decode and register counts, strided, segment and indexed addresses (zero extension, wrap), fault binding to a segment, a trimmed fault-only-first segment load, the restore rule of a trapping indexed load, and the owed values of a byte that three scatter elements write; it passes today
    * - ``contract_violation_expected``, ``contract_war_expected``
