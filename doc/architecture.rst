@@ -44,7 +44,7 @@ The interfaces between the units are fixed in the Unit interfaces chapter; the p
 Life of a load
 --------------
 
-A load leaves the dispatch queue into ``ord`` when an entry is free. If an older store is still in ``ord``, the load waits until the store's page check has ended, and then translates its own one or two pages through the check port so that both physical ranges are known. When they overlap, the load waits until the store has left ``ord``. Once it is free to go, ``ord`` names it as the next pass and the AGU walks its lines. Take ``vle64.v`` with LMUL 8 at base 0x1008: its 512 bytes cover nine lines, the first carrying elements 0 to 6 and the last carrying part of element 63. Each line goes through ``xlat``, gets a read ID in ``rtrk`` and leaves on AR. The beats come back in any order. ``wb`` rotates each line by 8 bytes and writes it into registers ``vd + j - 1`` and ``vd + j``; when line j + 1 follows line j, the two halves of register ``vd + j`` are merged into one write. The load completes when its pass has ended and every line it issued has been written.
+A load leaves the dispatch queue into ``ord`` when an entry is free. If an older store is still in ``ord``, the load waits until the store's page check has ended, and then translates its own one or two pages through the check port so that both physical ranges are known. When they overlap, the load waits until the store has left ``ord``. Its pass later reads those pages with the frames the check returned, or traps on a page whose check faulted, and never translates them again, so the range that was compared is the range that is read. Once it is free to go, ``ord`` names it as the next pass and the AGU walks its lines. Take ``vle64.v`` with LMUL 8 at base 0x1008: its 512 bytes cover nine lines, the first carrying elements 0 to 6 and the last carrying part of element 63. Each line goes through ``xlat``, gets a read ID in ``rtrk`` and leaves on AR. The beats come back in any order. ``wb`` rotates each line by 8 bytes and writes it into registers ``vd + j - 1`` and ``vd + j``; when line j + 1 follows line j, the two halves of register ``vd + j`` are merged into one write. The load completes when its pass has ended and every line it issued has been written.
 
 Life of a store
 ---------------

@@ -371,6 +371,6 @@ The core dispatches in program order, uses each tag at most once among uncommitt
 
 Vector issue renames onto 128 physical registers and resolves register dependences. It dispatches an op only after every register the op reads has been written. A load's destination group is not read or written by any other op while the load is in the LSU. The destination group handed to a load already holds the previous architectural value of ``vd``, so undisturbed elements keep it; ``s_disp_vdold`` names the group that held that value before renaming and must stay allocated until the load commits. The LSU reads source registers only before it completes the op, so vector issue may reuse them once the completion is seen. A bound checker in the testbench asserts this contract.
 
-The TLB replies in request order. A store's physical pages are taken from its check and used again after commit without a new translation, so page-table changes affect it only after the next fence.
+The TLB replies in request order. A store's physical pages are taken from its check and used again after commit without a new translation, so page-table changes affect it only after the next fence. A contiguous load that meets an older store in the op table has its pages checked before its pass. It then reads with the frames that the check returned and never translates those pages again, so a page-table change between the check and the pass affects it only after the next fence. A page whose check faulted makes the load trap, or trim if it is fault-only-first, at the lowest active element on that page, without a new translation.
 
 The VRF returns read data exactly two cycles after the request.

@@ -104,84 +104,84 @@ The table below gives the result of every row with all eight units listed. It co
      - assertion at ``ojv_disp_chk.sv:164``
    * - M05
      - ord
-     - ``ojv_ord.v:654``
+     - ``ojv_ord.v:671``
      - control
      - ``top:us_store 1``
      - killed
      - cycle watchdog
    * - M06
      - ord
-     - ``ojv_ord.v:671``
+     - ``ojv_ord.v:688``
      - control
      - ``top:us_store 1``
      - killed
      - assertion ``a_chk_rsp_pending``
    * - M07
      - ord
-     - ``ojv_ord.v:467``
+     - ``ojv_ord.v:484``
      - data
      - ``top:store_load 1``
      - killed
      - testbench compare
    * - M08
      - ord
-     - ``ojv_ord.v:681``
+     - ``ojv_ord.v:698``
      - data
      - ``top:alias 1``
      - waived
      - 
    * - M09
      - agu
-     - ``ojv_agu_walk.v:379``
+     - ``ojv_agu_walk.v:412``
      - control
      - ``unit:agu``
      - killed
      - testbench compare
    * - M10
      - agu
-     - ``ojv_agu_walk.v:319``
+     - ``ojv_agu_walk.v:348``
      - control
      - ``unit:agu``
      - killed
      - cycle watchdog
    * - M11
      - agu
-     - ``ojv_agu_walk.v:360``
+     - ``ojv_agu_walk.v:393``
      - data
      - ``unit:agu``
      - killed
      - testbench compare
    * - M12
      - agu
-     - ``ojv_agu_walk.v:344``
+     - ``ojv_agu_walk.v:377``
      - data
      - ``unit:agu``
      - equivalent
      - eqy, ``M12.eqy``
    * - M13
      - xlat
-     - ``ojv_xlat.v:672``
+     - ``ojv_xlat.v:681``
      - control
      - ``top:us_load 1``
      - killed
      - assertion ``a_idle_drained``
    * - M14
      - xlat
-     - ``ojv_xlat.v:669``
+     - ``ojv_xlat.v:678``
      - control
      - ``top:us_load 1``
      - killed
      - assertion ``a_chk_rsp_pending``
    * - M15
      - xlat
-     - ``ojv_xlat.v:679``
+     - ``ojv_xlat.v:688``
      - data
      - ``top:us_store 1``
      - waived
      - 
    * - M16
      - xlat
-     - ``ojv_xlat.v:503``
+     - ``ojv_xlat.v:512``
      - data
      - ``top:us_store 1``
      - killed

@@ -205,9 +205,8 @@ The models needed the following rules. The design must follow them.
   in-order request queue, never matched by tag.
 * The model treats a contiguous load whose pre-translation faults as wide.
   The RTL takes the narrower rule that the faulting page adds no range to the
-  load, because that page's lines fault again in the load's own pass and are
-  never read: the TLB gives the same answer until the next fence, and a fence
-  waits for the LSU to be empty.
+  load, because the load's own pass takes that page's fault from the check,
+  without a new translation, so no byte of the page is read.
 * A perform pass of the next committed store may start while the previous
   store still waits for B, because writes to common bytes wait in st anyway.
 * The op named during a pass starts in the cycle after the pass's last line,

@@ -55,14 +55,18 @@ disp to ord
 ord and the AGU
 ---------------
 
-``ord`` names the next pass with ``nxt_valid``, ``nxt_ent``, ``nxt_pass`` (load, check, perform), ``nxt_rec``, ``nxt_ppn0``/``nxt_ppn1`` (physical pages 0 and 1 of a contiguous store's range, from its check) and ``nxt_limit`` (elements at or above it are not performed: the trap element of a store, else ``EVL``). The choice is the oldest committed store that still has to perform, otherwise the oldest op that needs a pass and is not held. The named pass stays stable until ``nxt_take``, except that it is withdrawn when its entry is killed. The AGU raises ``nxt_take`` for one cycle when it starts the pass; ``ord`` may name the following pass from the next cycle on. ``pass_done_valid``/``pass_done_ent`` report the end of a pass, in the cycle the AGU emits the pass's last item. A load's entry is freed at ``pass_done``.
+``ord`` names the next pass with ``nxt_valid``, ``nxt_ent``, ``nxt_pass`` (load, check, perform), ``nxt_rec``, ``nxt_ppn0``/``nxt_ppn1`` (physical pages 0 and 1 of the op's range, from its check), ``nxt_pre0``/``nxt_pre1``, ``nxt_status0``/``nxt_status1`` and ``nxt_limit`` (elements at or above it are not performed: the trap element of a store, else ``EVL``). The choice is the oldest committed store that still has to perform, otherwise the oldest op that needs a pass and is not held. The named pass stays stable until ``nxt_take``, except that it is withdrawn when its entry is killed. The AGU raises ``nxt_take`` for one cycle when it starts the pass; ``ord`` may name the following pass from the next cycle on. ``pass_done_valid``/``pass_done_ent`` report the end of a pass, in the cycle the AGU emits the pass's last item. A load's entry is freed at ``pass_done``.
+
+A perform pass always uses ``nxt_ppn0``/``nxt_ppn1``. For a load pass, ``nxt_pre0`` (``nxt_pre1``) is set when page 0 (page 1) got a check answer, and the pass then uses that answer for every line on the page: ``nxt_ppn0`` (``nxt_ppn1``) and the check's status in ``nxt_status0`` (``nxt_status1``), which may be a page or access fault. A page without an answer is translated in the pass as usual, and its status reads ``OJV_TLB_OK``. The pre bits are zero for a perform pass. Once named, a load's answers cannot change, because the load is named only after its checks have returned and no older store can join the op table later.
+
+Take a load that meets an older store and straddles two pages. Both pages are checked and, when nothing overlaps, the load is named with both pre bits set. If page 1 came back with a page fault, the lines on page 0 are read on ``nxt_ppn0`` and the first line on page 1 ends the pass with the fault at its lowest active element, which is the straddling element when there is one. If the older store leaves before page 1 was sent, only ``nxt_pre0`` is set and page 1 is translated in the pass.
 
 A killed entry's pass stops at once and emits nothing more; the AGU does not report ``pass_done`` for it. The AGU never takes a pass whose entry or tag is killed in that cycle.
 
 Page checks (ord to xlat)
 -------------------------
 
-``chk_req_*`` carries one page check: entry, page number (0 or 1), virtual page and whether it is a store check. ``chk_rsp_*`` answers in request order with the status (``OJV_TLB_OK``, page fault or access fault; miss-retry is resolved inside ``xlat``) and the physical page. Checks of a killed entry are answered not at all. Inside ``xlat`` a miss waits on an outstanding TLB request only when the page and the permission are the same, because a store reply says nothing about a load's fault and the other way round. The TLB request is combinational on ``s_tlb_valid`` so that a credit is reused in the cycle its reply arrives; it is one of the two input-to-output paths of the block, the other being the kill filter on ``m_cpl_valid``. ``ord`` uses checks for contiguous stores (store permission) and for the range pre-check of contiguous loads that meet an older store (load permission).
+``chk_req_*`` carries one page check: entry, page number (0 or 1), virtual page and whether it is a store check. ``chk_rsp_*`` answers in request order with the status (``OJV_TLB_OK``, page fault or access fault; miss-retry is resolved inside ``xlat``) and the physical page. Checks of a killed entry are answered not at all. Inside ``xlat`` a miss waits on an outstanding TLB request only when the page and the permission are the same, because a store reply says nothing about a load's fault and the other way round. The TLB request is combinational on ``s_tlb_valid`` so that a credit is reused in the cycle its reply arrives; it is one of the two input-to-output paths of the block, the other being the kill filter on ``m_cpl_valid``. ``ord`` uses checks for contiguous stores (store permission) and for the range pre-check of contiguous loads that meet an older store (load permission). Both use the answers again in their own pass instead of a new translation.
 
 For a contiguous store, the trap element is the lowest of: ``cap_lo`` when page 0 faults and ``cap_lo`` lies on page 0 (below ``split``, or equal to it when the element at ``split`` straddles both pages), and ``cap_hi`` when page 1 faults. A page with no active element never traps. ``ord`` computes ``cap_lo``/``cap_hi`` itself for unmasked stores: the first element at or above ``VSTART``, and the first at or above ``split``, both below ``EVL``.
 
@@ -85,7 +89,9 @@ One item per cycle at most, ``lq_valid``/``lq_ready``. Items of one pass are con
    * - ``lq_va``
      - virtual address of the line (line-aligned)
    * - ``lq_pre``, ``lq_ppn``
-     - the physical page is given (store perform pass), no translation
+     - the physical page is given and the line is not translated: every store item, and a load line on a page with a check answer
+   * - ``lq_status``
+     - load line with ``lq_pre``: the check's status of its page (``OJV_TLB_OK``, page fault or access fault); ``OJV_TLB_OK`` on every other item
    * - ``lq_bmask``
      - active bytes of the line, in line byte order; never zero on a line item
    * - ``lq_elem``
@@ -99,7 +105,7 @@ One item per cycle at most, ``lq_valid``/``lq_ready``. Items of one pass are con
 
 For a contiguous op, line j of the walk has virtual address ``(start & ~63) + 64j``; the byte at line offset k is op byte ``d = line_address + k - BASE`` and belongs to element ``d >> EEW``, register ``VD + (d >> 6)``, register byte ``d mod 64``. ``lq_reg = VD + ((line_address - (BASE & ~63)) >> 6)``.
 
-Fields that an item's kind does not use are don't-care: ``lq_ppn`` and ``lq_rel`` on load items, ``lq_reg`` on store items, and everything but ``lq_kind``, ``lq_last``, ``lq_ent``, ``lq_tag`` and ``lq_fof`` on end items.
+Fields that an item's kind does not use are don't-care: ``lq_ppn`` on load items without ``lq_pre``, ``lq_rel`` on load items, ``lq_reg`` on store items, and everything but ``lq_kind``, ``lq_last``, ``lq_ent``, ``lq_tag`` and ``lq_fof`` on end items.
 
 Every pass ends with exactly one item that has ``lq_last`` set; it is a line item, or an end item when the last line had no active byte or the pass was cut short. A load pass that gets ``abort_valid`` with its tag from ``xlat`` stops generating and emits its end item unless it already has. ``abort_*`` applies only to load and check passes.
 
@@ -111,7 +117,7 @@ Fills (agu to wb)
 xlat outputs
 ------------
 
-``xlat`` releases items in the order it received them. A load line leaves as ``ld_*`` to ``rtrk`` (``ld_line`` is the physical line address, ``PA >> 6``) and, in the same cycle, ``wbe_issue_valid``/``wbe_issue_tag`` tells ``wb`` to expect one more line of that tag. The item with ``lq_last`` of a load pass produces ``wbe_end_valid`` with ``wbe_end_fof`` and, when a line of the pass faulted in translation, ``wbe_end_err``, ``wbe_end_elem`` and ``wbe_end_cause`` (13 or 5). After a fault ``xlat`` drops the pass's later lines, raises ``abort_valid``/``abort_tag`` once, and still delivers the end event. Store lines and store end items leave as ``sl_*`` to ``st``; ``sl_end`` marks the pass's last item, and an end item has ``sl_bmask`` zero. A store check fault binds as described above; a perform-pass line never faults because it carries its page.
+``xlat`` releases items in the order it received them. A load line leaves as ``ld_*`` to ``rtrk`` (``ld_line`` is the physical line address, ``PA >> 6``) and, in the same cycle, ``wbe_issue_valid``/``wbe_issue_tag`` tells ``wb`` to expect one more line of that tag. A load line with ``lq_pre`` skips the page cache and the TLB and leaves on ``lq_ppn``, or, when its ``lq_status`` is a fault, is treated exactly as a line whose translation faulted. The item with ``lq_last`` of a load pass produces ``wbe_end_valid`` with ``wbe_end_fof`` and, when a line of the pass faulted in either way, ``wbe_end_err``, ``wbe_end_elem`` and ``wbe_end_cause`` (13 or 5). After a fault ``xlat`` drops the pass's later lines, raises ``abort_valid``/``abort_tag`` once, and still delivers the end event. Store lines and store end items leave as ``sl_*`` to ``st``; ``sl_end`` marks the pass's last item, and an end item has ``sl_bmask`` zero. A store check fault binds as described above; a perform-pass line never faults because it carries its page.
 
 rtrk and wb
 -----------

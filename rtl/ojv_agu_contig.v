@@ -22,6 +22,10 @@ module ojv_agu_contig #(
     input  wire [      `OJV_OP_W-1:0] nxt_rec,
     input  wire [     `OJV_PPN_W-1:0] nxt_ppn0,
     input  wire [     `OJV_PPN_W-1:0] nxt_ppn1,
+    input  wire                       nxt_pre0,
+    input  wire                       nxt_pre1,
+    input  wire [                1:0] nxt_status0,
+    input  wire [                1:0] nxt_status1,
     input  wire [    `OJV_ELEM_W-1:0] nxt_limit,
     output wire                       pass_done_valid,
     output wire [$clog2(NUM_OPS)-1:0] pass_done_ent,
@@ -57,6 +61,7 @@ module ojv_agu_contig #(
     output wire [      `OJV_VA_W-1:0] lq_va,
     output wire                       lq_pre,
     output wire [     `OJV_PPN_W-1:0] lq_ppn,
+    output wire [                1:0] lq_status,
     output wire [         VLEN/8-1:0] lq_bmask,
     output wire [    `OJV_ELEM_W-1:0] lq_elem,
     output wire [    `OJV_PREG_W-1:0] lq_reg,
@@ -109,7 +114,11 @@ module ojv_agu_contig #(
   localparam OI_START_CARRY = OI_HI1 + HI_W;
   localparam OI_PPN0 = OI_START_CARRY + 1;
   localparam OI_PPN1 = OI_PPN0 + PPN_W;
-  localparam OI_W = OI_PPN1 + PPN_W;
+  localparam OI_PRE0 = OI_PPN1 + PPN_W;
+  localparam OI_PRE1 = OI_PRE0 + 1;
+  localparam OI_STATUS0 = OI_PRE1 + 1;
+  localparam OI_STATUS1 = OI_STATUS0 + 2;
+  localparam OI_W = OI_STATUS1 + 2;
 
   integer i;
   integer j;
@@ -160,6 +169,14 @@ module ojv_agu_contig #(
   reg  [     PPN_W-1:0] s1_ppn0_next;
   reg  [     PPN_W-1:0] s1_ppn1_reg;
   reg  [     PPN_W-1:0] s1_ppn1_next;
+  reg                   s1_pre0_reg;
+  reg                   s1_pre0_next;
+  reg                   s1_pre1_reg;
+  reg                   s1_pre1_next;
+  reg  [           1:0] s1_status0_reg;
+  reg  [           1:0] s1_status0_next;
+  reg  [           1:0] s1_status1_reg;
+  reg  [           1:0] s1_status1_next;
   reg  [    ELEM_W-1:0] s1_limit_reg;
   reg  [    ELEM_W-1:0] s1_limit_next;
 
@@ -353,6 +370,10 @@ module ojv_agu_contig #(
   assign s1_info[OI_START_CARRY] = s1_start_off[`OJV_PAGE_OFF_W];
   assign s1_info[OI_PPN0+:PPN_W] = s1_ppn0_reg;
   assign s1_info[OI_PPN1+:PPN_W] = s1_ppn1_reg;
+  assign s1_info[OI_PRE0] = s1_pre0_reg;
+  assign s1_info[OI_PRE1] = s1_pre1_reg;
+  assign s1_info[OI_STATUS0+:2] = s1_status0_reg;
+  assign s1_info[OI_STATUS1+:2] = s1_status1_reg;
 
   // Stage 3 datapath: active and fill bytes from bounds and mask
   reg [GROUP_B-1:0] s3_act;
@@ -447,6 +468,10 @@ module ojv_agu_contig #(
     s1_id_next = nxt_take ? id_reg : s1_id_reg;
     s1_ppn0_next = nxt_take ? nxt_ppn0 : s1_ppn0_reg;
     s1_ppn1_next = nxt_take ? nxt_ppn1 : s1_ppn1_reg;
+    s1_pre0_next = nxt_take ? nxt_pre0 : s1_pre0_reg;
+    s1_pre1_next = nxt_take ? nxt_pre1 : s1_pre1_reg;
+    s1_status0_next = nxt_take ? nxt_status0 : s1_status0_reg;
+    s1_status1_next = nxt_take ? nxt_status1 : s1_status1_reg;
     s1_limit_next = nxt_take ? nxt_limit : s1_limit_reg;
 
     // Stages 1 and 2 never stall: a take is allowed only while a setup slot is free
@@ -572,6 +597,10 @@ module ojv_agu_contig #(
     s1_id_reg    <= s1_id_next;
     s1_ppn0_reg  <= s1_ppn0_next;
     s1_ppn1_reg  <= s1_ppn1_next;
+    s1_pre0_reg  <= s1_pre0_next;
+    s1_pre1_reg  <= s1_pre1_next;
+    s1_status0_reg <= s1_status0_next;
+    s1_status1_reg <= s1_status1_next;
     s1_limit_reg <= s1_limit_next;
     s2_info_reg  <= s2_info_next;
     s2_lo_reg    <= s2_lo_next;
@@ -631,6 +660,10 @@ module ojv_agu_contig #(
       .ready_start_carry(s6_info_reg[OI_START_CARRY]),
       .ready_ppn0       (s6_info_reg[OI_PPN0+:PPN_W]),
       .ready_ppn1       (s6_info_reg[OI_PPN1+:PPN_W]),
+      .ready_pre0       (s6_info_reg[OI_PRE0]),
+      .ready_pre1       (s6_info_reg[OI_PRE1]),
+      .ready_status0    (s6_info_reg[OI_STATUS0+:2]),
+      .ready_status1    (s6_info_reg[OI_STATUS1+:2]),
       .ready_line       (s6_line_reg),
       .ready_fill       (s6_fill_reg),
       .ready_fill_pend  (s6_fill_pend_reg),
@@ -646,6 +679,7 @@ module ojv_agu_contig #(
       .lq_va            (lq_va),
       .lq_pre           (lq_pre),
       .lq_ppn           (lq_ppn),
+      .lq_status        (lq_status),
       .lq_bmask         (lq_bmask),
       .lq_elem          (lq_elem),
       .lq_reg           (lq_reg),

@@ -38,6 +38,10 @@ module ojv_agu_walk #(
     input  wire                                      ready_start_carry,
     input  wire [                    `OJV_PPN_W-1:0] ready_ppn0,
     input  wire [                    `OJV_PPN_W-1:0] ready_ppn1,
+    input  wire                                      ready_pre0,
+    input  wire                                      ready_pre1,
+    input  wire [                               1:0] ready_status0,
+    input  wire [                               1:0] ready_status1,
     input  wire [                      9*VLEN/8-1:0] ready_line,
     input  wire [                          VLEN-1:0] ready_fill,
     input  wire [                               7:0] ready_fill_pend,
@@ -55,6 +59,7 @@ module ojv_agu_walk #(
     output wire [      `OJV_VA_W-1:0] lq_va,
     output wire                       lq_pre,
     output wire [     `OJV_PPN_W-1:0] lq_ppn,
+    output wire [                1:0] lq_status,
     output wire [         VLEN/8-1:0] lq_bmask,
     output wire [    `OJV_ELEM_W-1:0] lq_elem,
     output wire [    `OJV_PREG_W-1:0] lq_reg,
@@ -124,6 +129,14 @@ module ojv_agu_walk #(
   reg     [       PPN_W-1:0] walk_ppn0_next;
   reg     [       PPN_W-1:0] walk_ppn1_reg;
   reg     [       PPN_W-1:0] walk_ppn1_next;
+  reg                        walk_pre0_reg;
+  reg                        walk_pre0_next;
+  reg                        walk_pre1_reg;
+  reg                        walk_pre1_next;
+  reg     [             1:0] walk_status0_reg;
+  reg     [             1:0] walk_status0_next;
+  reg     [             1:0] walk_status1_reg;
+  reg     [             1:0] walk_status1_next;
   reg     [       EXT_B-1:0] walk_line_reg;
   reg     [       EXT_B-1:0] walk_line_next;
   reg     [     GROUP_B-1:0] walk_fill_reg;
@@ -150,6 +163,10 @@ module ojv_agu_walk #(
   reg     [   `OJV_VA_W-1:0] out_va_next;
   reg     [       PPN_W-1:0] out_ppn_reg;
   reg     [       PPN_W-1:0] out_ppn_next;
+  reg                        out_pre_reg;
+  reg                        out_pre_next;
+  reg     [             1:0] out_status_reg;
+  reg     [             1:0] out_status_next;
   reg     [       VLENB-1:0] out_bmask_reg;
   reg     [       VLENB-1:0] out_bmask_next;
   reg     [      ELEM_W-1:0] out_elem_reg;
@@ -191,6 +208,7 @@ module ojv_agu_walk #(
   reg [  VLENB-1:0] line_bmask;
   reg [ ELEM_W-1:0] line_elem;
   reg [LINE_LO_W:0] line_lo_sum;
+  reg               line_page1;
   reg               fills_clear;
   reg               out_free;
   reg               emit_line;
@@ -248,6 +266,7 @@ module ojv_agu_walk #(
       line_elem  = line_elem | (walk_elem_reg[j*ELEM_W+:ELEM_W] & {ELEM_W{line_sel[j]}});
     end
     line_lo_sum = {1'b0, walk_line_lo_reg} + {{(LINE_LO_W - 3) {1'b0}}, line_idx};
+    line_page1 = line_lo_sum[LINE_LO_W] & ~walk_start_carry_reg;
 
     out_free = ~out_valid_reg | lq_ready | out_killed;
     emit_line = out_free & walk_valid_reg & ~walk_killed & (lines_left != {NLINE{1'b0}}) &
@@ -276,6 +295,10 @@ module ojv_agu_walk #(
       walk_start_carry_next = ready_start_carry;
       walk_ppn0_next        = ready_ppn0;
       walk_ppn1_next        = ready_ppn1;
+      walk_pre0_next        = ready_pre0;
+      walk_pre1_next        = ready_pre1;
+      walk_status0_next     = ready_status0;
+      walk_status1_next     = ready_status1;
       walk_line_next        = ready_line;
       walk_fill_next        = ready_fill;
       walk_elem_next        = ready_elem;
@@ -296,6 +319,10 @@ module ojv_agu_walk #(
       walk_start_carry_next = walk_start_carry_reg;
       walk_ppn0_next        = walk_ppn0_reg;
       walk_ppn1_next        = walk_ppn1_reg;
+      walk_pre0_next        = walk_pre0_reg;
+      walk_pre1_next        = walk_pre1_reg;
+      walk_status0_next     = walk_status0_reg;
+      walk_status1_next     = walk_status1_reg;
       walk_line_next        = walk_line_reg;
       walk_fill_next        = walk_fill_reg;
       walk_elem_next        = walk_elem_reg;
@@ -311,6 +338,8 @@ module ojv_agu_walk #(
     out_fof_next   = out_fof_reg;
     out_va_next    = out_va_reg;
     out_ppn_next   = out_ppn_reg;
+    out_pre_next   = out_pre_reg;
+    out_status_next = out_status_reg;
     out_bmask_next = out_bmask_reg;
     out_elem_next  = out_elem_reg;
     out_reg_next   = out_reg_reg;
@@ -331,7 +360,9 @@ module ojv_agu_walk #(
           line_lo_sum[LINE_LO_W-1:0],
           {LOGB{1'b0}}
         };
-        out_ppn_next = (line_lo_sum[LINE_LO_W] & ~walk_start_carry_reg) ? walk_ppn1_reg : walk_ppn0_reg;
+        out_ppn_next = line_page1 ? walk_ppn1_reg : walk_ppn0_reg;
+        out_pre_next = line_page1 ? walk_pre1_reg : walk_pre0_reg;
+        out_status_next = line_page1 ? walk_status1_reg : walk_status0_reg;
         out_bmask_next = line_bmask;
         out_elem_next = line_elem;
         out_reg_next = walk_vd_reg + {{(PREG_W - 4) {1'b0}}, line_idx};
@@ -340,6 +371,8 @@ module ojv_agu_walk #(
         out_kind_next  = walk_store_reg ? `OJV_ITEM_STORE_END : `OJV_ITEM_LOAD_END;
         out_va_next    = {walk_hi_reg, walk_line_lo_reg, {LOGB{1'b0}}};
         out_ppn_next   = walk_ppn0_reg;
+        out_pre_next   = 1'b0;
+        out_status_next = `OJV_TLB_OK;
         out_bmask_next = {VLENB{1'b0}};
         out_elem_next  = {ELEM_W{1'b0}};
         out_reg_next   = walk_vd_reg;
@@ -401,6 +434,10 @@ module ojv_agu_walk #(
     walk_start_carry_reg <= walk_start_carry_next;
     walk_ppn0_reg        <= walk_ppn0_next;
     walk_ppn1_reg        <= walk_ppn1_next;
+    walk_pre0_reg        <= walk_pre0_next;
+    walk_pre1_reg        <= walk_pre1_next;
+    walk_status0_reg     <= walk_status0_next;
+    walk_status1_reg     <= walk_status1_next;
     walk_line_reg        <= walk_line_next;
     walk_fill_reg        <= walk_fill_next;
     walk_elem_reg        <= walk_elem_next;
@@ -412,6 +449,8 @@ module ojv_agu_walk #(
     out_fof_reg          <= out_fof_next;
     out_va_reg           <= out_va_next;
     out_ppn_reg          <= out_ppn_next;
+    out_pre_reg          <= out_pre_next;
+    out_status_reg       <= out_status_next;
     out_bmask_reg        <= out_bmask_next;
     out_elem_reg         <= out_elem_next;
     out_reg_reg          <= out_reg_next;
@@ -435,8 +474,9 @@ module ojv_agu_walk #(
   assign lq_tag           = out_tag_reg;
   assign lq_fof           = out_fof_reg;
   assign lq_va            = out_va_reg;
-  assign lq_pre           = out_store_reg;
+  assign lq_pre           = out_store_reg | out_pre_reg;
   assign lq_ppn           = out_ppn_reg;
+  assign lq_status        = out_status_reg;
   assign lq_bmask         = out_bmask_reg;
   assign lq_elem          = out_elem_reg;
   assign lq_reg           = out_reg_reg;

@@ -176,6 +176,10 @@ module ojv_lsu #(
   wire [      `OJV_OP_W-1:0] nxt_rec;
   wire [     `OJV_PPN_W-1:0] nxt_ppn0;
   wire [     `OJV_PPN_W-1:0] nxt_ppn1;
+  wire                       nxt_pre0;
+  wire                       nxt_pre1;
+  wire [                1:0] nxt_status0;
+  wire [                1:0] nxt_status1;
   wire [    `OJV_ELEM_W-1:0] nxt_limit;
   wire                       pass_done_valid;
   wire [          ENT_W-1:0] pass_done_ent;
@@ -232,6 +236,7 @@ module ojv_lsu #(
   wire [      `OJV_VA_W-1:0] lq_va;
   wire                       lq_pre;
   wire [     `OJV_PPN_W-1:0] lq_ppn;
+  wire [                1:0] lq_status;
   wire [          VLENB-1:0] lq_bmask;
   wire [    `OJV_ELEM_W-1:0] lq_elem;
   wire [    `OJV_PREG_W-1:0] lq_reg;
@@ -379,6 +384,10 @@ module ojv_lsu #(
       .nxt_rec        (nxt_rec),
       .nxt_ppn0       (nxt_ppn0),
       .nxt_ppn1       (nxt_ppn1),
+      .nxt_pre0       (nxt_pre0),
+      .nxt_pre1       (nxt_pre1),
+      .nxt_status0    (nxt_status0),
+      .nxt_status1    (nxt_status1),
       .nxt_limit      (nxt_limit),
       .pass_done_valid(pass_done_valid),
       .pass_done_ent  (pass_done_ent),
@@ -429,6 +438,10 @@ module ojv_lsu #(
       .nxt_rec        (nxt_rec),
       .nxt_ppn0       (nxt_ppn0),
       .nxt_ppn1       (nxt_ppn1),
+      .nxt_pre0       (nxt_pre0),
+      .nxt_pre1       (nxt_pre1),
+      .nxt_status0    (nxt_status0),
+      .nxt_status1    (nxt_status1),
       .nxt_limit      (nxt_limit),
       .pass_done_valid(pass_done_valid),
       .pass_done_ent  (pass_done_ent),
@@ -458,6 +471,7 @@ module ojv_lsu #(
       .lq_va          (lq_va),
       .lq_pre         (lq_pre),
       .lq_ppn         (lq_ppn),
+      .lq_status      (lq_status),
       .lq_bmask       (lq_bmask),
       .lq_elem        (lq_elem),
       .lq_reg         (lq_reg),
@@ -493,6 +507,7 @@ module ojv_lsu #(
       .lq_va          (lq_va),
       .lq_pre         (lq_pre),
       .lq_ppn         (lq_ppn),
+      .lq_status      (lq_status),
       .lq_bmask       (lq_bmask),
       .lq_elem        (lq_elem),
       .lq_reg         (lq_reg),

@@ -6,8 +6,9 @@
 // state, and order entries with an age matrix written at allocation. Stores
 // check their pages through xlat, complete here once capture is done, and
 // perform after commit, one at a time in age order. A load that meets an
-// older store checks its own pages and is held while an older store overlaps
-// it physically; the next pass is named one op ahead from registers.
+// older store checks its own pages, is held while an older store overlaps it
+// physically, and then reads with the pages its check returned. The next pass
+// is named one op ahead from registers.
 module ojv_ord #(
     parameter NUM_OPS   = 8,
     parameter NUM_SLOTS = 32,
@@ -36,6 +37,10 @@ module ojv_ord #(
     output wire [      `OJV_OP_W-1:0] nxt_rec,
     output wire [     `OJV_PPN_W-1:0] nxt_ppn0,
     output wire [     `OJV_PPN_W-1:0] nxt_ppn1,
+    output wire                       nxt_pre0,
+    output wire                       nxt_pre1,
+    output wire [                1:0] nxt_status0,
+    output wire [                1:0] nxt_status1,
     output wire [    `OJV_ELEM_W-1:0] nxt_limit,
     input  wire                       pass_done_valid,
     input  wire [$clog2(NUM_OPS)-1:0] pass_done_ent,
@@ -256,6 +261,14 @@ module ojv_ord #(
   reg [PPN_W-1:0] nxt_ppn0_next;
   reg [PPN_W-1:0] nxt_ppn1_reg;
   reg [PPN_W-1:0] nxt_ppn1_next;
+  reg nxt_pre0_reg;
+  reg nxt_pre0_next;
+  reg nxt_pre1_reg;
+  reg nxt_pre1_next;
+  reg [1:0] nxt_status0_reg;
+  reg [1:0] nxt_status0_next;
+  reg [1:0] nxt_status1_reg;
+  reg [1:0] nxt_status1_next;
   reg [ELEM_W-1:0] nxt_limit_reg;
   reg [ELEM_W-1:0] nxt_limit_next;
 
@@ -373,6 +386,10 @@ module ojv_ord #(
   assign nxt_rec = nxt_rec_reg;
   assign nxt_ppn0 = nxt_ppn0_reg;
   assign nxt_ppn1 = nxt_ppn1_reg;
+  assign nxt_pre0 = nxt_pre0_reg;
+  assign nxt_pre1 = nxt_pre1_reg;
+  assign nxt_status0 = nxt_status0_reg;
+  assign nxt_status1 = nxt_status1_reg;
   assign nxt_limit = nxt_limit_reg;
 
   assign idle = ~|valid_reg;
@@ -743,6 +760,12 @@ module ojv_ord #(
     nxt_ppn0_next  = nxt_ppn0_reg;
     nxt_ppn1_next  = nxt_ppn1_reg;
     nxt_limit_next = nxt_limit_reg;
+
+    nxt_pre0_next    = nxt_pre0_reg;
+    nxt_pre1_next    = nxt_pre1_reg;
+    nxt_status0_next = nxt_status0_reg;
+    nxt_status1_next = nxt_status1_reg;
+
     if (|nxt_pick & (~nxt_valid_reg | nxt_fire | nxt_killed)) begin
       nxt_valid_next = 1'b1;
       nxt_ent_next   = {ENT_W{1'b0}};
@@ -751,6 +774,12 @@ module ojv_ord #(
       nxt_ppn0_next  = {PPN_W{1'b0}};
       nxt_ppn1_next  = {PPN_W{1'b0}};
       nxt_limit_next = {ELEM_W{1'b0}};
+
+      nxt_pre0_next    = 1'b0;
+      nxt_pre1_next    = 1'b0;
+      nxt_status0_next = `OJV_TLB_OK;
+      nxt_status1_next = `OJV_TLB_OK;
+
       for (e = 0; e < NUM_OPS; e = e + 1) begin
         if (nxt_pick[e]) begin
           nxt_ent_next   = e[ENT_W-1:0];
@@ -759,6 +788,17 @@ module ojv_ord #(
           nxt_ppn0_next  = ppn0_reg[e];
           nxt_ppn1_next  = ppn1_reg[e];
           nxt_limit_next = store_vec[e] ? limit_reg[e] : rec_reg[e][`OJV_OP_EVL];
+
+          // A load reads every checked page with its check answer, fault
+          // included, because a new walk of that page could give another frame
+          nxt_pre0_next  = ~store_vec[e] & got0_reg[e];
+          nxt_pre1_next  = ~store_vec[e] & two_pages_reg[e] & got1_reg[e];
+          if (~store_vec[e] & got0_reg[e]) begin
+            nxt_status0_next = status0_reg[e];
+          end
+          if (~store_vec[e] & two_pages_reg[e] & got1_reg[e]) begin
+            nxt_status1_next = status1_reg[e];
+          end
         end
       end
     end
@@ -867,6 +907,11 @@ module ojv_ord #(
     nxt_ppn0_reg   <= nxt_ppn0_next;
     nxt_ppn1_reg   <= nxt_ppn1_next;
     nxt_limit_reg  <= nxt_limit_next;
+
+    nxt_pre0_reg    <= nxt_pre0_next;
+    nxt_pre1_reg    <= nxt_pre1_next;
+    nxt_status0_reg <= nxt_status0_next;
+    nxt_status1_reg <= nxt_status1_next;
   end
 
 endmodule

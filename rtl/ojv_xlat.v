@@ -39,6 +39,7 @@ module ojv_xlat #(
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                       lq_pre,
     input  wire [     `OJV_PPN_W-1:0] lq_ppn,
+    input  wire [                1:0] lq_status,
     input  wire [         VLEN/8-1:0] lq_bmask,
     input  wire [    `OJV_ELEM_W-1:0] lq_elem,
     input  wire [    `OJV_PREG_W-1:0] lq_reg,
@@ -140,6 +141,8 @@ module ojv_xlat #(
   reg                        in_line_pre_next;
   reg     [  `OJV_PPN_W-1:0] in_line_ppn_reg;
   reg     [  `OJV_PPN_W-1:0] in_line_ppn_next;
+  reg     [             1:0] in_line_status_reg;
+  reg     [             1:0] in_line_status_next;
   reg     [       VLENB-1:0] in_line_bmask_reg;
   reg     [       VLENB-1:0] in_line_bmask_next;
   reg     [ `OJV_ELEM_W-1:0] in_line_elem_reg;
@@ -178,25 +181,25 @@ module ojv_xlat #(
   reg     [  LINE_DEPTH-1:0] line_live_next;
   reg     [  LINE_DEPTH-1:0] line_wait_reg;
   reg     [  LINE_DEPTH-1:0] line_wait_next;
-  reg     [      MISS_W-1:0] line_idx_reg       [0:LINE_DEPTH-1];
-  reg     [      MISS_W-1:0] line_idx_next      [0:LINE_DEPTH-1];
-  reg     [             1:0] line_status_reg    [0:LINE_DEPTH-1];
-  reg     [             1:0] line_status_next   [0:LINE_DEPTH-1];
-  reg     [  `OJV_PPN_W-1:0] line_ppn_reg       [0:LINE_DEPTH-1];
-  reg     [  `OJV_PPN_W-1:0] line_ppn_next      [0:LINE_DEPTH-1];
+  reg     [      MISS_W-1:0] line_idx_reg        [0:LINE_DEPTH-1];
+  reg     [      MISS_W-1:0] line_idx_next       [0:LINE_DEPTH-1];
+  reg     [             1:0] line_status_reg     [0:LINE_DEPTH-1];
+  reg     [             1:0] line_status_next    [0:LINE_DEPTH-1];
+  reg     [  `OJV_PPN_W-1:0] line_ppn_reg        [0:LINE_DEPTH-1];
+  reg     [  `OJV_PPN_W-1:0] line_ppn_next       [0:LINE_DEPTH-1];
 
   // Line queue payload, written at the tail only
-  reg     [             1:0] line_kind_mem      [0:LINE_DEPTH-1];
-  reg                        line_last_mem      [0:LINE_DEPTH-1];
-  reg     [       ENT_W-1:0] line_ent_mem       [0:LINE_DEPTH-1];
-  reg     [  `OJV_TAG_W-1:0] line_tag_mem       [0:LINE_DEPTH-1];
-  reg                        line_fof_mem       [0:LINE_DEPTH-1];
-  reg     [      LIDX_W-1:0] line_lidx_mem      [0:LINE_DEPTH-1];
-  reg     [       VLENB-1:0] line_bmask_mem     [0:LINE_DEPTH-1];
-  reg     [ `OJV_ELEM_W-1:0] line_elem_mem      [0:LINE_DEPTH-1];
-  reg     [ `OJV_PREG_W-1:0] line_reg_mem       [0:LINE_DEPTH-1];
-  reg     [       REL_W-1:0] line_rel_mem       [0:LINE_DEPTH-1];
-  reg     [       ROT_W-1:0] line_rot_mem       [0:LINE_DEPTH-1];
+  reg     [             1:0] line_kind_mem       [0:LINE_DEPTH-1];
+  reg                        line_last_mem       [0:LINE_DEPTH-1];
+  reg     [       ENT_W-1:0] line_ent_mem        [0:LINE_DEPTH-1];
+  reg     [  `OJV_TAG_W-1:0] line_tag_mem        [0:LINE_DEPTH-1];
+  reg                        line_fof_mem        [0:LINE_DEPTH-1];
+  reg     [      LIDX_W-1:0] line_lidx_mem       [0:LINE_DEPTH-1];
+  reg     [       VLENB-1:0] line_bmask_mem      [0:LINE_DEPTH-1];
+  reg     [ `OJV_ELEM_W-1:0] line_elem_mem       [0:LINE_DEPTH-1];
+  reg     [ `OJV_PREG_W-1:0] line_reg_mem        [0:LINE_DEPTH-1];
+  reg     [       REL_W-1:0] line_rel_mem        [0:LINE_DEPTH-1];
+  reg     [       ROT_W-1:0] line_rot_mem        [0:LINE_DEPTH-1];
 
   // Check queue
   reg     [    CQ_PTR_W-1:0] chk_head_reg;
@@ -209,14 +212,14 @@ module ojv_xlat #(
   reg     [   CHK_DEPTH-1:0] chk_live_next;
   reg     [   CHK_DEPTH-1:0] chk_wait_reg;
   reg     [   CHK_DEPTH-1:0] chk_wait_next;
-  reg     [      MISS_W-1:0] chk_idx_reg        [ 0:CHK_DEPTH-1];
-  reg     [      MISS_W-1:0] chk_idx_next       [ 0:CHK_DEPTH-1];
-  reg     [             1:0] chk_status_reg     [ 0:CHK_DEPTH-1];
-  reg     [             1:0] chk_status_next    [ 0:CHK_DEPTH-1];
-  reg     [  `OJV_PPN_W-1:0] chk_ppn_reg        [ 0:CHK_DEPTH-1];
-  reg     [  `OJV_PPN_W-1:0] chk_ppn_next       [ 0:CHK_DEPTH-1];
-  reg     [       ENT_W-1:0] chk_ent_mem        [ 0:CHK_DEPTH-1];
-  reg                        chk_page_mem       [ 0:CHK_DEPTH-1];
+  reg     [      MISS_W-1:0] chk_idx_reg         [ 0:CHK_DEPTH-1];
+  reg     [      MISS_W-1:0] chk_idx_next        [ 0:CHK_DEPTH-1];
+  reg     [             1:0] chk_status_reg      [ 0:CHK_DEPTH-1];
+  reg     [             1:0] chk_status_next     [ 0:CHK_DEPTH-1];
+  reg     [  `OJV_PPN_W-1:0] chk_ppn_reg         [ 0:CHK_DEPTH-1];
+  reg     [  `OJV_PPN_W-1:0] chk_ppn_next        [ 0:CHK_DEPTH-1];
+  reg     [       ENT_W-1:0] chk_ent_mem         [ 0:CHK_DEPTH-1];
+  reg                        chk_page_mem        [ 0:CHK_DEPTH-1];
 
   // Pass fault state
   reg                        fault_valid_reg;
@@ -390,9 +393,13 @@ module ojv_xlat #(
       end
     end
 
+    // A load line on a checked page keeps the check's answer, fault included
     line_push_wait   = 1'b0;
     line_push_status = `OJV_TLB_OK;
     line_push_ppn    = in_line_ppn_reg;
+    if (in_line_pre_reg && (in_line_kind_reg == `OJV_ITEM_LOAD)) begin
+      line_push_status = in_line_status_reg;
+    end
     if (line_needs) begin
       line_push_wait   = look_wait;
       line_push_status = look_status;
@@ -425,36 +432,38 @@ module ojv_xlat #(
 
   always @* begin
     in_line_valid_next = in_line_valid_reg && line_live && !line_go;
-    in_line_kind_next  = in_line_kind_reg;
-    in_line_last_next  = in_line_last_reg;
-    in_line_ent_next   = in_line_ent_reg;
-    in_line_tag_next   = in_line_tag_reg;
-    in_line_fof_next   = in_line_fof_reg;
-    in_line_vpn_next   = in_line_vpn_reg;
-    in_line_lidx_next  = in_line_lidx_reg;
-    in_line_pre_next   = in_line_pre_reg;
-    in_line_ppn_next   = in_line_ppn_reg;
+    in_line_kind_next = in_line_kind_reg;
+    in_line_last_next = in_line_last_reg;
+    in_line_ent_next = in_line_ent_reg;
+    in_line_tag_next = in_line_tag_reg;
+    in_line_fof_next = in_line_fof_reg;
+    in_line_vpn_next = in_line_vpn_reg;
+    in_line_lidx_next = in_line_lidx_reg;
+    in_line_pre_next = in_line_pre_reg;
+    in_line_ppn_next = in_line_ppn_reg;
+    in_line_status_next = in_line_status_reg;
     in_line_bmask_next = in_line_bmask_reg;
-    in_line_elem_next  = in_line_elem_reg;
-    in_line_reg_next   = in_line_reg_reg;
-    in_line_rel_next   = in_line_rel_reg;
-    in_line_rot_next   = in_line_rot_reg;
+    in_line_elem_next = in_line_elem_reg;
+    in_line_reg_next = in_line_reg_reg;
+    in_line_rel_next = in_line_rel_reg;
+    in_line_rot_next = in_line_rot_reg;
     if (accept_line) begin
       in_line_valid_next = 1'b1;
-      in_line_kind_next  = lq_kind;
-      in_line_last_next  = lq_last;
-      in_line_ent_next   = lq_ent;
-      in_line_tag_next   = lq_tag;
-      in_line_fof_next   = lq_fof;
-      in_line_vpn_next   = lq_va[`OJV_VA_W-1:`OJV_PAGE_OFF_W];
-      in_line_lidx_next  = lq_va[`OJV_PAGE_OFF_W-1:ROT_W];
-      in_line_pre_next   = lq_pre;
-      in_line_ppn_next   = lq_ppn;
+      in_line_kind_next = lq_kind;
+      in_line_last_next = lq_last;
+      in_line_ent_next = lq_ent;
+      in_line_tag_next = lq_tag;
+      in_line_fof_next = lq_fof;
+      in_line_vpn_next = lq_va[`OJV_VA_W-1:`OJV_PAGE_OFF_W];
+      in_line_lidx_next = lq_va[`OJV_PAGE_OFF_W-1:ROT_W];
+      in_line_pre_next = lq_pre;
+      in_line_ppn_next = lq_ppn;
+      in_line_status_next = lq_status;
       in_line_bmask_next = lq_bmask;
-      in_line_elem_next  = lq_elem;
-      in_line_reg_next   = lq_reg;
-      in_line_rel_next   = lq_rel;
-      in_line_rot_next   = lq_rot;
+      in_line_elem_next = lq_elem;
+      in_line_reg_next = lq_reg;
+      in_line_rel_next = lq_rel;
+      in_line_rot_next = lq_rot;
     end
 
     in_chk_valid_next = in_chk_valid_reg && chk_live && !chk_go;
@@ -695,27 +704,28 @@ module ojv_xlat #(
       chk_wait_reg      <= chk_wait_next;
       fault_valid_reg   <= fault_valid_next;
     end
-    in_line_kind_reg  <= in_line_kind_next;
-    in_line_last_reg  <= in_line_last_next;
-    in_line_ent_reg   <= in_line_ent_next;
-    in_line_tag_reg   <= in_line_tag_next;
-    in_line_fof_reg   <= in_line_fof_next;
-    in_line_vpn_reg   <= in_line_vpn_next;
-    in_line_lidx_reg  <= in_line_lidx_next;
-    in_line_pre_reg   <= in_line_pre_next;
-    in_line_ppn_reg   <= in_line_ppn_next;
-    in_line_bmask_reg <= in_line_bmask_next;
-    in_line_elem_reg  <= in_line_elem_next;
-    in_line_reg_reg   <= in_line_reg_next;
-    in_line_rel_reg   <= in_line_rel_next;
-    in_line_rot_reg   <= in_line_rot_next;
-    in_chk_ent_reg    <= in_chk_ent_next;
-    in_chk_page_reg   <= in_chk_page_next;
-    in_chk_vpn_reg    <= in_chk_vpn_next;
-    in_chk_store_reg  <= in_chk_store_next;
-    fault_tag_reg     <= fault_tag_next;
-    fault_elem_reg    <= fault_elem_next;
-    fault_cause_reg   <= fault_cause_next;
+    in_line_kind_reg   <= in_line_kind_next;
+    in_line_last_reg   <= in_line_last_next;
+    in_line_ent_reg    <= in_line_ent_next;
+    in_line_tag_reg    <= in_line_tag_next;
+    in_line_fof_reg    <= in_line_fof_next;
+    in_line_vpn_reg    <= in_line_vpn_next;
+    in_line_lidx_reg   <= in_line_lidx_next;
+    in_line_pre_reg    <= in_line_pre_next;
+    in_line_ppn_reg    <= in_line_ppn_next;
+    in_line_status_reg <= in_line_status_next;
+    in_line_bmask_reg  <= in_line_bmask_next;
+    in_line_elem_reg   <= in_line_elem_next;
+    in_line_reg_reg    <= in_line_reg_next;
+    in_line_rel_reg    <= in_line_rel_next;
+    in_line_rot_reg    <= in_line_rot_next;
+    in_chk_ent_reg     <= in_chk_ent_next;
+    in_chk_page_reg    <= in_chk_page_next;
+    in_chk_vpn_reg     <= in_chk_vpn_next;
+    in_chk_store_reg   <= in_chk_store_next;
+    fault_tag_reg      <= fault_tag_next;
+    fault_elem_reg     <= fault_elem_next;
+    fault_cause_reg    <= fault_cause_next;
     for (i = 0; i < LINE_DEPTH; i = i + 1) begin
       line_idx_reg[i]    <= line_idx_next[i];
       line_status_reg[i] <= line_status_next[i];

@@ -42,6 +42,7 @@ module ojv_agu_chk #(
     input wire [      `OJV_VA_W-1:0] lq_va,
     input wire                       lq_pre,
     input wire [     `OJV_PPN_W-1:0] lq_ppn,
+    input wire [                1:0] lq_status,
     input wire [         VLEN/8-1:0] lq_bmask,
     input wire [    `OJV_ELEM_W-1:0] lq_elem,
     input wire [    `OJV_PREG_W-1:0] lq_reg,
@@ -75,7 +76,7 @@ module ojv_agu_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       lq_valid && !lq_ready && !lq_killed |=> lq_valid &&
       $stable(
-      {lq_kind, lq_last, lq_ent, lq_tag, lq_fof, lq_va, lq_pre, lq_ppn, lq_bmask,
+      {lq_kind, lq_last, lq_ent, lq_tag, lq_fof, lq_va, lq_pre, lq_ppn, lq_status, lq_bmask,
                lq_elem, lq_reg, lq_rel, lq_rot}
   ));
 
@@ -98,7 +99,15 @@ module ojv_agu_chk #(
       lq_valid && !lq_line |-> lq_last && lq_bmask == '0);
 
   a_pre_store :
-  assert property (@(posedge clk) disable iff (!rst_n) lq_valid |-> lq_pre == lq_store);
+  assert property (@(posedge clk) disable iff (!rst_n) lq_valid && lq_store |-> lq_pre);
+
+  // Only a load line on a checked page carries a check status
+  a_status_pre :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lq_valid && !(lq_pre && lq_kind == `OJV_ITEM_LOAD) |-> lq_status == `OJV_TLB_OK);
+
+  a_status_code :
+  assert property (@(posedge clk) disable iff (!rst_n) lq_valid |-> lq_status != `OJV_TLB_RETRY);
 
   a_fof_load :
   assert property (@(posedge clk) disable iff (!rst_n) lq_valid && lq_store |-> !lq_fof);
@@ -252,6 +261,7 @@ bind ojv_agu ojv_agu_chk #(
     .lq_va          (lq_va),
     .lq_pre         (lq_pre),
     .lq_ppn         (lq_ppn),
+    .lq_status      (lq_status),
     .lq_bmask       (lq_bmask),
     .lq_elem        (lq_elem),
     .lq_reg         (lq_reg),

@@ -26,6 +26,10 @@ module ojv_ord_chk #(
     input logic [      `OJV_OP_W-1:0] nxt_rec,
     input logic [     `OJV_PPN_W-1:0] nxt_ppn0,
     input logic [     `OJV_PPN_W-1:0] nxt_ppn1,
+    input logic                       nxt_pre0,
+    input logic                       nxt_pre1,
+    input logic [                1:0] nxt_status0,
+    input logic [                1:0] nxt_status1,
     input logic [    `OJV_ELEM_W-1:0] nxt_limit,
     input logic                       pass_done_valid,
     input logic [$clog2(NUM_OPS)-1:0] pass_done_ent,
@@ -75,6 +79,7 @@ module ojv_ord_chk #(
     input logic [        NUM_OPS-1:0] pend0_reg,
     input logic [        NUM_OPS-1:0] pend1_reg,
     input logic [      `OJV_OP_W-1:0] rec_reg       [NUM_OPS],
+    input logic [        NUM_OPS-1:0] older_reg     [NUM_OPS],
     input logic                       alloc_fire,
     input logic [$clog2(NUM_OPS)-1:0] free_ent,
     input logic [$clog2(NUM_OPS)-1:0] cpl_ent_reg
@@ -168,6 +173,8 @@ module ojv_ord_chk #(
   ) && $stable(
       nxt_ppn1
   ) && $stable(
+      {nxt_pre0, nxt_pre1, nxt_status0, nxt_status1}
+  ) && $stable(
       nxt_limit
   )) || kill_ent[$past(
       nxt_ent
@@ -206,6 +213,53 @@ module ojv_ord_chk #(
   a_chk_rsp_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
       chk_rsp_valid |-> (chk_rsp_page ? pend1_reg[chk_rsp_ent] : pend0_reg[chk_rsp_ent]));
+  // Check answers as seen on the port, per entry and page
+  logic [NUM_OPS-1:0] answered0_reg;
+  logic [NUM_OPS-1:0] answered1_reg;
+  logic [`OJV_PPN_W-1:0] answer_ppn0_reg[NUM_OPS];
+  logic [`OJV_PPN_W-1:0] answer_ppn1_reg[NUM_OPS];
+  logic [1:0] answer_status0_reg[NUM_OPS];
+  logic [1:0] answer_status1_reg[NUM_OPS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      answered0_reg <= '0;
+      answered1_reg <= '0;
+    end else begin
+      if (chk_rsp_valid && valid_reg[chk_rsp_ent] && !chk_rsp_page && pend0_reg[chk_rsp_ent]) begin
+        answered0_reg[chk_rsp_ent]      <= 1'b1;
+        answer_ppn0_reg[chk_rsp_ent]    <= chk_rsp_ppn;
+        answer_status0_reg[chk_rsp_ent] <= chk_rsp_status;
+      end
+      if (chk_rsp_valid && valid_reg[chk_rsp_ent] && chk_rsp_page && pend1_reg[chk_rsp_ent]) begin
+        answered1_reg[chk_rsp_ent]      <= 1'b1;
+        answer_ppn1_reg[chk_rsp_ent]    <= chk_rsp_ppn;
+        answer_status1_reg[chk_rsp_ent] <= chk_rsp_status;
+      end
+      if (alloc_fire) begin
+        answered0_reg[free_ent] <= 1'b0;
+        answered1_reg[free_ent] <= 1'b0;
+      end
+    end
+  end
+
+  // A load pass reads every answered page with the answer, and a load named
+  // while an older store is in the table has its pages answered
+  a_nxt_load_pages :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      nxt_valid && !store_vec[nxt_ent] |->
+          nxt_pre0 == answered0_reg[nxt_ent] && nxt_pre1 == answered1_reg[nxt_ent] &&
+          (!nxt_pre0 || (nxt_ppn0 == answer_ppn0_reg[nxt_ent] &&
+                         nxt_status0 == answer_status0_reg[nxt_ent])) &&
+          (!nxt_pre1 || (nxt_ppn1 == answer_ppn1_reg[nxt_ent] &&
+                         nxt_status1 == answer_status1_reg[nxt_ent])));
+  a_nxt_load_checked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      nxt_valid && !store_vec[nxt_ent] && |(older_reg[nxt_ent] & valid_reg & store_vec) |->
+          nxt_pre0);
+  a_nxt_store_pre :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      nxt_valid && store_vec[nxt_ent] |-> !nxt_pre0 && !nxt_pre1);
   a_cap_store :
   assert property (@(posedge clk) disable iff (!rst_n)
       cap_done_valid |-> valid_reg[cap_done_ent] && store_vec[cap_done_ent]);
@@ -270,6 +324,10 @@ bind ojv_ord ojv_ord_chk #(
     .nxt_rec        (nxt_rec),
     .nxt_ppn0       (nxt_ppn0),
     .nxt_ppn1       (nxt_ppn1),
+    .nxt_pre0       (nxt_pre0),
+    .nxt_pre1       (nxt_pre1),
+    .nxt_status0    (nxt_status0),
+    .nxt_status1    (nxt_status1),
     .nxt_limit      (nxt_limit),
     .pass_done_valid(pass_done_valid),
     .pass_done_ent  (pass_done_ent),
@@ -313,6 +371,7 @@ bind ojv_ord ojv_ord_chk #(
     .pend0_reg      (pend0_reg),
     .pend1_reg      (pend1_reg),
     .rec_reg        (rec_reg),
+    .older_reg      (older_reg),
     .alloc_fire     (alloc_fire),
     .free_ent       (free_ent),
     .cpl_ent_reg    (cpl_ent_reg)

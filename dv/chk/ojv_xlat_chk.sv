@@ -25,6 +25,7 @@ module ojv_xlat_chk #(
     input logic [      `OJV_VA_W-1:0] lq_va,
     input logic                       lq_pre,
     input logic [     `OJV_PPN_W-1:0] lq_ppn,
+    input logic [                1:0] lq_status,
     input logic [         VLEN/8-1:0] lq_bmask,
     input logic [    `OJV_ELEM_W-1:0] lq_elem,
     input logic [    `OJV_PREG_W-1:0] lq_reg,
@@ -100,6 +101,9 @@ module ojv_xlat_chk #(
     logic [LIDX_W-1:0]          lidx;
     logic [VLEN/8-1:0]          bmask;
     logic [`OJV_ELEM_W-1:0]     elem;
+    logic                       pre;
+    logic [`OJV_PPN_W-1:0]      ppn;
+    logic [1:0]                 status;
     logic                       killed;
   } item_t;
 
@@ -114,6 +118,7 @@ module ojv_xlat_chk #(
   int                         in_flight;
   logic   [`OJV_NUM_TAGS-1:0] aborted;
   logic                       order_ok;
+  logic                       given_ok;
   logic                       killed_ok;
   logic                       drop_ok;
   logic                       check_ok;
@@ -140,6 +145,7 @@ module ojv_xlat_chk #(
     int   n;
     logic seen_kill;
     order_ok  <= 1'b1;
+    given_ok  <= 1'b1;
     killed_ok <= 1'b1;
     drop_ok   <= 1'b1;
     check_ok  <= 1'b1;
@@ -194,6 +200,12 @@ module ojv_xlat_chk #(
             order_ok <= 1'b0;
           end
         end else begin
+          // A load line on a given page leaves on that page, and never with a fault
+          if (ld_valid && ld_ready && items[found].pre &&
+              (items[found].status != `OJV_TLB_OK ||
+               ld_line[PA_W-ROT_W-1:LIDX_W] != items[found].ppn[PA_W-`OJV_PAGE_OFF_W-1:0])) begin
+            given_ok <= 1'b0;
+          end
           for (int j = 0; j < found; j++) begin
             if (!items[j].killed && !(is_load(
                     items[j].kind
@@ -225,6 +237,7 @@ module ojv_xlat_chk #(
       if (lq_valid && lq_ready) begin
         items.push_back('{kind: lq_kind, last: lq_last, ent: lq_ent, tag: lq_tag,
                         lidx: lq_va[`OJV_PAGE_OFF_W-1:ROT_W], bmask: lq_bmask, elem: lq_elem,
+                        pre: lq_pre, ppn: lq_ppn, status: lq_status,
                         killed: kill_valid && is_load(lq_kind) && kill_mask[lq_tag]});
       end
 
@@ -284,7 +297,7 @@ module ojv_xlat_chk #(
   logic lq_killed;
   logic chk_req_killed;
   logic ld_killed;
-  wire [`OJV_VA_W+`OJV_PPN_W+VLEN/8+40:0] lq_payload = {
+  wire [`OJV_VA_W+`OJV_PPN_W+VLEN/8+42:0] lq_payload = {
     lq_kind,
     lq_last,
     lq_ent,
@@ -293,6 +306,7 @@ module ojv_xlat_chk #(
     lq_va,
     lq_pre,
     lq_ppn,
+    lq_status,
     lq_bmask,
     lq_elem,
     lq_reg,
@@ -381,6 +395,9 @@ NUM_OPS
 
   a_no_killed_release :
   assert property (@(posedge clk) disable iff (!rst_n) killed_ok);
+
+  a_given_page :
+  assert property (@(posedge clk) disable iff (!rst_n) given_ok);
 
   a_drop_reason :
   assert property (@(posedge clk) disable iff (!rst_n) drop_ok);

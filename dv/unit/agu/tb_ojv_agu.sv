@@ -12,6 +12,7 @@ typedef struct packed {
   logic [63:0] va;
   logic        pre;
   logic [35:0] ppn;
+  logic [1:0]  status;
   logic [63:0] bmask;
   logic [9:0]  elem;
   logic [6:0]  rg;
@@ -45,6 +46,10 @@ class agu_op;
   logic [5:0] tag;
   logic [35:0] ppn0;
   logic [35:0] ppn1;
+  bit pre0;
+  bit pre1;
+  logic [1:0] status0;
+  logic [1:0] status1;
   logic [511:0] mask;
   agu_item_t items[$];
   agu_fill_t fills[$];
@@ -71,6 +76,10 @@ module tb_ojv_agu;
   logic [`OJV_OP_W-1:0] nxt_rec;
   logic [         35:0] nxt_ppn0;
   logic [         35:0] nxt_ppn1;
+  logic                 nxt_pre0;
+  logic                 nxt_pre1;
+  logic [          1:0] nxt_status0;
+  logic [          1:0] nxt_status1;
   logic [          9:0] nxt_limit;
   logic                 pass_done_valid;
   logic [          2:0] pass_done_ent;
@@ -100,6 +109,7 @@ module tb_ojv_agu;
   logic [         63:0] lq_va;
   logic                 lq_pre;
   logic [         35:0] lq_ppn;
+  logic [          1:0] lq_status;
   logic [         63:0] lq_bmask;
   logic [          9:0] lq_elem;
   logic [          6:0] lq_reg;
@@ -126,6 +136,10 @@ module tb_ojv_agu;
       .nxt_rec        (nxt_rec),
       .nxt_ppn0       (nxt_ppn0),
       .nxt_ppn1       (nxt_ppn1),
+      .nxt_pre0       (nxt_pre0),
+      .nxt_pre1       (nxt_pre1),
+      .nxt_status0    (nxt_status0),
+      .nxt_status1    (nxt_status1),
       .nxt_limit      (nxt_limit),
       .pass_done_valid(pass_done_valid),
       .pass_done_ent  (pass_done_ent),
@@ -155,6 +169,7 @@ module tb_ojv_agu;
       .lq_va          (lq_va),
       .lq_pre         (lq_pre),
       .lq_ppn         (lq_ppn),
+      .lq_status      (lq_status),
       .lq_bmask       (lq_bmask),
       .lq_elem        (lq_elem),
       .lq_reg         (lq_reg),
@@ -231,6 +246,7 @@ module tb_ojv_agu;
   function automatic void model(agu_op o);
     logic [63:0] line0;
     logic [63:0] start;
+    bit page0;
     int lim;
     int rot;
     agu_item_t it;
@@ -264,8 +280,10 @@ module tb_ojv_agu;
         it.tag = o.tag;
         it.fof = !o.store && o.umop == `OJV_UMOP_FOF;
         it.va = line0 + 64'(64 * j);
-        it.pre = o.store;
-        it.ppn = (it.va[63:12] == start[63:12]) ? o.ppn0 : o.ppn1;
+        page0 = (it.va[63:12] == start[63:12]);
+        it.pre = o.store | (page0 ? o.pre0 : o.pre1);
+        it.ppn = page0 ? o.ppn0 : o.ppn1;
+        it.status = page0 ? o.status0 : o.status1;
         it.bmask = bm;
         it.elem = 10'(lowest);
         it.rg = 7'(o.vd + j);
@@ -317,6 +335,10 @@ module tb_ojv_agu;
     o.vmask = 7'(64 + idx % 64);
     o.ppn0 = {4'h0, $urandom};
     o.ppn1 = {4'h1, $urandom};
+    o.pre0 = 1'($urandom % 2);
+    o.pre1 = 1'($urandom % 2);
+    o.status0 = o.pre0 ? 2'($urandom % 3) : `OJV_TLB_OK;
+    o.status1 = o.pre1 ? 2'($urandom % 3) : `OJV_TLB_OK;
     o.vta = 1'($urandom % 2);
     o.vma = 1'($urandom % 2);
     o.vstart = 0;
@@ -401,11 +423,15 @@ module tb_ojv_agu;
     if (o.store) img[o.ent] = o.mask;
     else vrf[o.vmask] = o.mask;
     nxt_valid <= 1'b1;
-    nxt_ent   <= o.ent;
-    nxt_pass  <= o.store ? `OJV_PASS_PERFORM : `OJV_PASS_LOAD;
-    nxt_rec   <= rec;
-    nxt_ppn0  <= o.ppn0;
-    nxt_ppn1  <= o.ppn1;
+    nxt_ent <= o.ent;
+    nxt_pass <= o.store ? `OJV_PASS_PERFORM : `OJV_PASS_LOAD;
+    nxt_rec <= rec;
+    nxt_ppn0 <= o.ppn0;
+    nxt_ppn1 <= o.ppn1;
+    nxt_pre0 <= !o.store && o.pre0;
+    nxt_pre1 <= !o.store && o.pre1;
+    nxt_status0 <= o.store ? `OJV_TLB_OK : o.status0;
+    nxt_status1 <= o.store ? `OJV_TLB_OK : o.status1;
     nxt_limit <= 10'(o.limit);
     presented = o;
   endtask
@@ -433,6 +459,7 @@ module tb_ojv_agu;
       lq_va,
       lq_pre,
       lq_ppn,
+      lq_status,
       lq_bmask,
       lq_elem,
       lq_reg,
@@ -466,9 +493,13 @@ module tb_ojv_agu;
       if (o.store) begin
         got.rg = 0;
         exp.rg = 0;
+        got.status = 0;
+        exp.status = 0;
       end else begin
-        got.ppn = 0;
-        exp.ppn = 0;
+        if (!exp.pre) begin
+          got.ppn = 0;
+          exp.ppn = 0;
+        end
         got.rel = 0;
         exp.rel = 0;
       end
@@ -728,6 +759,10 @@ module tb_ojv_agu;
     nxt_rec = '0;
     nxt_ppn0 = '0;
     nxt_ppn1 = '0;
+    nxt_pre0 = 1'b0;
+    nxt_pre1 = 1'b0;
+    nxt_status0 = '0;
+    nxt_status1 = '0;
     nxt_limit = '0;
     kill_valid = 1'b0;
     kill_ent = '0;
