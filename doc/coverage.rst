@@ -105,7 +105,7 @@ The figures below come from the ``make coverage`` step of one ``make ci`` run in
      - 100.0% (253/253)
      - 99.1% (577/582)
 
-Both totals are above the 90% target, and every cover point was hit. Note that these figures cover only the parts that are built. Strided, indexed and segment ops, SECDED and the watchdogs are not in the RTL yet, so they neither add points nor miss them.
+Both totals are above the 90% target, and every cover point was hit. These figures were measured before checked loads took their pages from the check and before the pending-translation logic of ``xlat`` moved into ``ojv_xlat_pend.v``; ``make coverage`` has not been run since, so ``ojv_xlat_pend.v`` has no row yet. Note that these figures cover only the parts that are built. Strided, indexed and segment ops, SECDED and the watchdogs are not in the RTL yet, so they neither add points nor miss them.
 
 Points not hit
 --------------
@@ -119,7 +119,7 @@ Points not hit
      - pointer wrap in the error-log FIFO (46 bits by 4 entries), that is, a run that logs four write errors
    * - ``ojv_wb.v:499``, ``ojv_wb.v:500``
      - a line's read error and the pass-end error of the same tag in one cycle, with the end element not above the line's element
-   * - ``ojv_xlat.v:556``
+   * - ``ojv_xlat.v:567``
      - a store line that faults and is not the last line of its pass. Store lines reach the line port only in a perform pass, where a fault breaks the TLB contract of the architecture (Contracts with the neighbors), and the TLB model keeps that contract.
 
 A first run missed four lines of ``ojv_regs.v`` (the write-watchdog limit write, the three counter clears and a pop of the empty log); ``apb_regs`` now makes those accesses. The figures above are from the ``make ci`` run in a clean clone that followed.

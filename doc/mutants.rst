@@ -158,30 +158,16 @@ The table below gives the result of every row with all eight units listed. It co
      - ``unit:agu``
      - equivalent
      - eqy, ``M12.eqy``
-   * - M13
-     - xlat
-     - ``ojv_xlat.v:681``
-     - control
-     - ``top:us_load 1``
-     - killed
-     - assertion ``a_idle_drained``
    * - M14
      - xlat
-     - ``ojv_xlat.v:678``
+     - ``ojv_xlat.v:615``
      - control
      - ``top:us_load 1``
      - killed
      - assertion ``a_chk_rsp_pending``
-   * - M15
-     - xlat
-     - ``ojv_xlat.v:688``
-     - data
-     - ``top:us_store 1``
-     - waived
-     - 
    * - M16
      - xlat
-     - ``ojv_xlat.v:512``
+     - ``ojv_xlat.v:514``
      - data
      - ``top:us_store 1``
      - killed
@@ -294,10 +280,12 @@ Rows that left the table
 
 The store-slot change moved the lines of ``M25``, ``M26`` and ``M27`` in ``rtl/ojv_st_cap.v``; they are now 505, 485 and 493. Their text is unchanged, so only the line numbers were updated.
 
+``M13`` (``rtl/ojv_xlat.v``, reset value of ``line_tail_reg``) and ``M15`` (``rtl/ojv_xlat.v``, reset value of ``chk_live_reg``) left the table when the pending-translation logic of the line queue and the check queue moved into ``rtl/ojv_xlat_pend.v``, which both queues now instantiate. Neither register exists in ``ojv_xlat.v`` any more, so both lines are gone. The same change and the load page-check change before it moved the lines of ``M05`` to ``M12``, ``M14`` and ``M16`` with their text unchanged, so only their line numbers were updated. The new file has no row yet; ``draw.py --add`` can add rows for it.
+
 Survivors
 ---------
 
-``M08`` (``ord``, default of ``chk_store_next``) and ``M15`` (``xlat``, reset value of ``chk_live_reg``) are waived, with the reasons in the table. Both are equivalent on every reachable state, but the argument needs an invariant of the RTL (the age matrix has no cycle, an unqueued entry never waits), and eqy works on matched partitions from an arbitrary state, so it cannot see it.
+``M08`` (``ord``, default of ``chk_store_next``) is waived, with the reason in the table. It is equivalent on every reachable state, but the argument needs an invariant of the RTL (the age matrix has no cycle), and eqy works on matched partitions from an arbitrary state, so it cannot see it. ``M15`` was waived for the same kind of reason until it left the table.
 
 ``M12`` (``agu``, the element field of an end item set to all ones instead of zero) is proved equivalent by ``dv/mutants/eqy/M12.eqy``. The unit interface leaves every field of an end item but its kind, last, entry, tag and fault-only-first bits undefined, and ``xlat`` never reads the element of an end item. The proof cuts the walker's item-kind and element registers open with ``expose -evert-dff``, so both designs see the same register values, and compares their next values through ``dv/mutants/eqy/ojv_agu_walk_view.v``, which hides the next element where the next item is an end item. Every other register and output of the walker is compared as it is. A control run with the element of line items changed (``line_elem + 1``) fails the same proof.
 

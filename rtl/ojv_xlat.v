@@ -4,7 +4,7 @@
 // register, and one of them per cycle is looked up in the page cache and the
 // miss table. Line items then wait in an in-order queue, and checks in their
 // own queue, until their translation is known, so several misses can be out
-// while the head waits. We release lines in arrival order to rtrk and st, and
+// while the head waits. Both queues keep that state in ojv_xlat_pend. We release lines in arrival order to rtrk and st, and
 // the first translation fault of a load pass drops its later lines, aborts the
 // AGU pass and is reported with the pass end to wb.
 `include "ojv_defs.vh"
@@ -113,10 +113,8 @@ module ojv_xlat #(
   // In-order line queue, check queue and miss table sizes
   localparam LINE_DEPTH = 8;
   localparam LQ_PTR_W = $clog2(LINE_DEPTH);
-  localparam LQ_CNT_W = $clog2(LINE_DEPTH + 1);
   localparam CHK_DEPTH = 4;
   localparam CQ_PTR_W = $clog2(CHK_DEPTH);
-  localparam CQ_CNT_W = $clog2(CHK_DEPTH + 1);
   localparam MISS_ENTRIES = 8;
   localparam MISS_W = $clog2(MISS_ENTRIES);
 
@@ -171,22 +169,14 @@ module ojv_xlat #(
   reg                        turn_next;
 
   // Line queue: pointers and translation state
-  reg     [    LQ_PTR_W-1:0] line_head_reg;
-  reg     [    LQ_PTR_W-1:0] line_head_next;
-  reg     [    LQ_PTR_W-1:0] line_tail_reg;
-  reg     [    LQ_PTR_W-1:0] line_tail_next;
-  reg     [    LQ_CNT_W-1:0] line_count_reg;
-  reg     [    LQ_CNT_W-1:0] line_count_next;
-  reg     [  LINE_DEPTH-1:0] line_live_reg;
-  reg     [  LINE_DEPTH-1:0] line_live_next;
-  reg     [  LINE_DEPTH-1:0] line_wait_reg;
-  reg     [  LINE_DEPTH-1:0] line_wait_next;
-  reg     [      MISS_W-1:0] line_idx_reg        [0:LINE_DEPTH-1];
-  reg     [      MISS_W-1:0] line_idx_next       [0:LINE_DEPTH-1];
-  reg     [             1:0] line_status_reg     [0:LINE_DEPTH-1];
-  reg     [             1:0] line_status_next    [0:LINE_DEPTH-1];
-  reg     [  `OJV_PPN_W-1:0] line_ppn_reg        [0:LINE_DEPTH-1];
-  reg     [  `OJV_PPN_W-1:0] line_ppn_next       [0:LINE_DEPTH-1];
+  wire    [    LQ_PTR_W-1:0] line_head;
+  wire    [    LQ_PTR_W-1:0] line_tail;
+  wire                       line_full;
+  wire                       line_head_wait;
+  wire    [             1:0] line_head_status;
+  wire    [  `OJV_PPN_W-1:0] line_head_ppn;
+  wire    [MISS_ENTRIES-1:0] line_waiters;
+  reg     [  LINE_DEPTH-1:0] line_kill;
 
   // Line queue payload, written at the tail only
   reg     [             1:0] line_kind_mem       [0:LINE_DEPTH-1];
@@ -202,22 +192,14 @@ module ojv_xlat #(
   reg     [       ROT_W-1:0] line_rot_mem        [0:LINE_DEPTH-1];
 
   // Check queue
-  reg     [    CQ_PTR_W-1:0] chk_head_reg;
-  reg     [    CQ_PTR_W-1:0] chk_head_next;
-  reg     [    CQ_PTR_W-1:0] chk_tail_reg;
-  reg     [    CQ_PTR_W-1:0] chk_tail_next;
-  reg     [    CQ_CNT_W-1:0] chk_count_reg;
-  reg     [    CQ_CNT_W-1:0] chk_count_next;
-  reg     [   CHK_DEPTH-1:0] chk_live_reg;
-  reg     [   CHK_DEPTH-1:0] chk_live_next;
-  reg     [   CHK_DEPTH-1:0] chk_wait_reg;
-  reg     [   CHK_DEPTH-1:0] chk_wait_next;
-  reg     [      MISS_W-1:0] chk_idx_reg         [ 0:CHK_DEPTH-1];
-  reg     [      MISS_W-1:0] chk_idx_next        [ 0:CHK_DEPTH-1];
-  reg     [             1:0] chk_status_reg      [ 0:CHK_DEPTH-1];
-  reg     [             1:0] chk_status_next     [ 0:CHK_DEPTH-1];
-  reg     [  `OJV_PPN_W-1:0] chk_ppn_reg         [ 0:CHK_DEPTH-1];
-  reg     [  `OJV_PPN_W-1:0] chk_ppn_next        [ 0:CHK_DEPTH-1];
+  wire    [    CQ_PTR_W-1:0] chk_head;
+  wire    [    CQ_PTR_W-1:0] chk_tail;
+  wire                       chk_full;
+  wire                       chk_head_wait;
+  wire    [             1:0] chk_head_status;
+  wire    [  `OJV_PPN_W-1:0] chk_head_ppn;
+  wire    [MISS_ENTRIES-1:0] chk_waiters;
+  reg     [   CHK_DEPTH-1:0] chk_kill;
   reg     [       ENT_W-1:0] chk_ent_mem         [ 0:CHK_DEPTH-1];
   reg                        chk_page_mem        [ 0:CHK_DEPTH-1];
 
@@ -254,7 +236,7 @@ module ojv_xlat #(
   wire    [      MISS_W-1:0] miss_idx;
   wire                       miss_has_free;
   wire                       miss_busy;
-  reg     [MISS_ENTRIES-1:0] waiters;
+  wire    [MISS_ENTRIES-1:0] waiters;
   reg                        look_wait;
   reg     [             1:0] look_status;
   reg     [  `OJV_PPN_W-1:0] look_ppn;
@@ -280,7 +262,6 @@ module ojv_xlat #(
   wire                       head_last;
   wire    [  `OJV_TAG_W-1:0] head_tag;
   wire                       head_is_load;
-  wire                       head_killed;
   wire                       head_live;
   wire                       head_drop;
   wire                       head_ready;
@@ -298,7 +279,6 @@ module ojv_xlat #(
   reg     [ `OJV_ELEM_W-1:0] end_elem;
   reg     [`OJV_CAUSE_W-1:0] end_cause;
   wire                       chk_head_valid;
-  wire                       chk_head_killed;
   wire                       chk_head_live;
   wire                       chk_pop;
 
@@ -317,9 +297,8 @@ module ojv_xlat #(
   assign chk_live = !(kill_valid && kill_ent[in_chk_ent_reg]);
   assign chk_owns = in_chk_valid_reg && (!line_needs || turn_reg);
 
-  assign line_can = in_line_valid_reg && (line_count_reg != LINE_DEPTH[LQ_CNT_W-1:0]) &&
-      (!line_needs || miss_has_free);
-  assign chk_can = in_chk_valid_reg && (chk_count_reg != CHK_DEPTH[CQ_CNT_W-1:0]) && miss_has_free;
+  assign line_can = in_line_valid_reg && !line_full && (!line_needs || miss_has_free);
+  assign chk_can = in_chk_valid_reg && !chk_full && miss_has_free;
   assign contest = in_chk_valid_reg && line_needs;
   assign line_go = line_can && !(line_needs && chk_owns);
   assign chk_go = chk_can && chk_owns;
@@ -407,20 +386,18 @@ module ojv_xlat #(
     end
   end
 
-  // Miss-table entries with a live waiter
+  // Queued items removed by a kill, and miss-table entries with a live waiter
   always @* begin
-    waiters = {MISS_ENTRIES{1'b0}};
     for (i = 0; i < LINE_DEPTH; i = i + 1) begin
-      if (line_live_reg[i] && line_wait_reg[i]) begin
-        waiters[line_idx_reg[i]] = 1'b1;
-      end
+      line_kill[i] = kill_valid && kill_mask[line_tag_mem[i]] &&
+          ((line_kind_mem[i] == `OJV_ITEM_LOAD) || (line_kind_mem[i] == `OJV_ITEM_LOAD_END));
     end
     for (i = 0; i < CHK_DEPTH; i = i + 1) begin
-      if (chk_live_reg[i] && chk_wait_reg[i]) begin
-        waiters[chk_idx_reg[i]] = 1'b1;
-      end
+      chk_kill[i] = kill_valid && kill_ent[chk_ent_mem[i]];
     end
   end
+
+  assign waiters = line_waiters | chk_waiters;
 
   // Input registers
   assign lq_ready = rst_n && (!in_line_valid_reg || line_go);
@@ -487,20 +464,45 @@ module ojv_xlat #(
     end
   end
 
-  // Line queue head
-  assign head_valid = (line_count_reg != {LQ_CNT_W{1'b0}});
-  assign head_kind = line_kind_mem[line_head_reg];
-  assign head_last = line_last_mem[line_head_reg];
-  assign head_tag = line_tag_mem[line_head_reg];
+  // Line queue
+  ojv_xlat_pend #(
+      .DEPTH       (LINE_DEPTH),
+      .MISS_ENTRIES(MISS_ENTRIES)
+  ) u_line_pend (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push       (line_push),
+      .push_wait  (line_push_wait),
+      .push_idx   (miss_idx),
+      .push_status(line_push_status),
+      .push_ppn   (line_push_ppn),
+      .pop        (line_pop),
+      .kill_items (line_kill),
+      .rsp_valid  (rsp_valid),
+      .rsp_idx    (rsp_idx),
+      .rsp_status (rsp_status),
+      .rsp_ppn    (rsp_ppn),
+      .head       (line_head),
+      .tail       (line_tail),
+      .full       (line_full),
+      .head_valid (head_valid),
+      .head_live  (head_live),
+      .head_wait  (line_head_wait),
+      .head_status(line_head_status),
+      .head_ppn   (line_head_ppn),
+      .waiters    (line_waiters)
+  );
+
+  assign head_kind = line_kind_mem[line_head];
+  assign head_last = line_last_mem[line_head];
+  assign head_tag = line_tag_mem[line_head];
   assign head_is_load = (head_kind == `OJV_ITEM_LOAD) || (head_kind == `OJV_ITEM_LOAD_END);
-  assign head_killed = kill_valid && head_is_load && kill_mask[head_tag];
-  assign head_live = head_valid && line_live_reg[line_head_reg] && !head_killed;
   assign head_drop = fault_valid_reg && head_is_load && (head_tag == fault_tag_reg);
-  assign head_ready = !line_wait_reg[line_head_reg];
-  assign head_fault = (line_status_reg[line_head_reg] != `OJV_TLB_OK);
-  assign head_cause = (line_status_reg[line_head_reg] == `OJV_TLB_ACCESS_FAULT) ?
+  assign head_ready = !line_head_wait;
+  assign head_fault = (line_head_status != `OJV_TLB_OK);
+  assign head_cause = (line_head_status == `OJV_TLB_ACCESS_FAULT) ?
       `OJV_CAUSE_LOAD_ACCESS : `OJV_CAUSE_LOAD_PAGE;
-  assign head_line_full = {line_ppn_reg[line_head_reg], line_lidx_mem[line_head_reg]};
+  assign head_line_full = {line_head_ppn, line_lidx_mem[line_head]};
   assign head_line = head_line_full[LINE_W-1:0];
 
   // Release
@@ -540,7 +542,7 @@ module ojv_xlat #(
           end else if (head_ready) begin
             line_pop    = 1'b1;
             abort_pulse = 1'b1;
-            end_elem    = line_elem_mem[line_head_reg];
+            end_elem    = line_elem_mem[line_head];
             end_cause   = head_cause;
             if (head_last) begin
               end_pulse = 1'b1;
@@ -548,7 +550,7 @@ module ojv_xlat #(
             end else begin
               fault_valid_next = 1'b1;
               fault_tag_next   = head_tag;
-              fault_elem_next  = line_elem_mem[line_head_reg];
+              fault_elem_next  = line_elem_mem[line_head];
               fault_cause_next = head_cause;
             end
           end
@@ -574,102 +576,37 @@ module ojv_xlat #(
     end
   end
 
-  // Line queue state
-  always @* begin
-    line_head_next  = line_head_reg;
-    line_tail_next  = line_tail_reg;
-    line_count_next = line_count_reg;
-    line_live_next  = line_live_reg;
-    line_wait_next  = line_wait_reg;
-    for (i = 0; i < LINE_DEPTH; i = i + 1) begin
-      line_idx_next[i]    = line_idx_reg[i];
-      line_status_next[i] = line_status_reg[i];
-      line_ppn_next[i]    = line_ppn_reg[i];
-
-      // Kill of queued load items
-      if (kill_valid && kill_mask[line_tag_mem[i]] &&
-          ((line_kind_mem[i] == `OJV_ITEM_LOAD) || (line_kind_mem[i] == `OJV_ITEM_LOAD_END))) begin
-        line_live_next[i] = 1'b0;
-      end
-
-      // Translation arrives for waiting items
-      if (rsp_valid && line_wait_reg[i] && (line_idx_reg[i] == rsp_idx)) begin
-        line_wait_next[i]   = 1'b0;
-        line_status_next[i] = rsp_status;
-        line_ppn_next[i]    = rsp_ppn;
-      end
-    end
-
-    if (line_pop) begin
-      line_live_next[line_head_reg] = 1'b0;
-      line_head_next = line_head_reg + 1'b1;
-    end
-
-    if (line_push) begin
-      line_live_next[line_tail_reg]   = 1'b1;
-      line_wait_next[line_tail_reg]   = line_push_wait;
-      line_idx_next[line_tail_reg]    = miss_idx;
-      line_status_next[line_tail_reg] = line_push_status;
-      line_ppn_next[line_tail_reg]    = line_push_ppn;
-      line_tail_next                  = line_tail_reg + 1'b1;
-    end
-
-    if (line_push && !line_pop) begin
-      line_count_next = line_count_reg + 1'b1;
-    end else if (line_pop && !line_push) begin
-      line_count_next = line_count_reg - 1'b1;
-    end
-  end
-
   // Check queue
-  assign chk_head_valid = (chk_count_reg != {CQ_CNT_W{1'b0}});
-  assign chk_head_killed = kill_valid && kill_ent[chk_ent_mem[chk_head_reg]];
-  assign chk_head_live = chk_head_valid && chk_live_reg[chk_head_reg] && !chk_head_killed;
-  assign chk_rsp_valid = chk_head_live && !chk_wait_reg[chk_head_reg];
+  ojv_xlat_pend #(
+      .DEPTH       (CHK_DEPTH),
+      .MISS_ENTRIES(MISS_ENTRIES)
+  ) u_chk_pend (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push       (chk_push),
+      .push_wait  (look_wait),
+      .push_idx   (miss_idx),
+      .push_status(look_status),
+      .push_ppn   (look_ppn),
+      .pop        (chk_pop),
+      .kill_items (chk_kill),
+      .rsp_valid  (rsp_valid),
+      .rsp_idx    (rsp_idx),
+      .rsp_status (rsp_status),
+      .rsp_ppn    (rsp_ppn),
+      .head       (chk_head),
+      .tail       (chk_tail),
+      .full       (chk_full),
+      .head_valid (chk_head_valid),
+      .head_live  (chk_head_live),
+      .head_wait  (chk_head_wait),
+      .head_status(chk_head_status),
+      .head_ppn   (chk_head_ppn),
+      .waiters    (chk_waiters)
+  );
+
+  assign chk_rsp_valid = chk_head_live && !chk_head_wait;
   assign chk_pop = (chk_head_valid && !chk_head_live) || chk_rsp_valid;
-
-  always @* begin
-    chk_head_next  = chk_head_reg;
-    chk_tail_next  = chk_tail_reg;
-    chk_count_next = chk_count_reg;
-    chk_live_next  = chk_live_reg;
-    chk_wait_next  = chk_wait_reg;
-    for (i = 0; i < CHK_DEPTH; i = i + 1) begin
-      chk_idx_next[i]    = chk_idx_reg[i];
-      chk_status_next[i] = chk_status_reg[i];
-      chk_ppn_next[i]    = chk_ppn_reg[i];
-
-      if (kill_valid && kill_ent[chk_ent_mem[i]]) begin
-        chk_live_next[i] = 1'b0;
-      end
-
-      if (rsp_valid && chk_wait_reg[i] && (chk_idx_reg[i] == rsp_idx)) begin
-        chk_wait_next[i]   = 1'b0;
-        chk_status_next[i] = rsp_status;
-        chk_ppn_next[i]    = rsp_ppn;
-      end
-    end
-
-    if (chk_pop) begin
-      chk_live_next[chk_head_reg] = 1'b0;
-      chk_head_next = chk_head_reg + 1'b1;
-    end
-
-    if (chk_push) begin
-      chk_live_next[chk_tail_reg]   = 1'b1;
-      chk_wait_next[chk_tail_reg]   = look_wait;
-      chk_idx_next[chk_tail_reg]    = miss_idx;
-      chk_status_next[chk_tail_reg] = look_status;
-      chk_ppn_next[chk_tail_reg]    = look_ppn;
-      chk_tail_next                 = chk_tail_reg + 1'b1;
-    end
-
-    if (chk_push && !chk_pop) begin
-      chk_count_next = chk_count_reg + 1'b1;
-    end else if (chk_pop && !chk_push) begin
-      chk_count_next = chk_count_reg - 1'b1;
-    end
-  end
 
   // Registers
   always @(posedge clk) begin
@@ -677,31 +614,11 @@ module ojv_xlat #(
       in_line_valid_reg <= 1'b0;
       in_chk_valid_reg  <= 1'b0;
       turn_reg          <= 1'b0;
-      line_head_reg     <= {LQ_PTR_W{1'b0}};
-      line_tail_reg     <= {LQ_PTR_W{1'b0}};
-      line_count_reg    <= {LQ_CNT_W{1'b0}};
-      line_live_reg     <= {LINE_DEPTH{1'b0}};
-      line_wait_reg     <= {LINE_DEPTH{1'b0}};
-      chk_head_reg      <= {CQ_PTR_W{1'b0}};
-      chk_tail_reg      <= {CQ_PTR_W{1'b0}};
-      chk_count_reg     <= {CQ_CNT_W{1'b0}};
-      chk_live_reg      <= {CHK_DEPTH{1'b0}};
-      chk_wait_reg      <= {CHK_DEPTH{1'b0}};
       fault_valid_reg   <= 1'b0;
     end else begin
       in_line_valid_reg <= in_line_valid_next;
       in_chk_valid_reg  <= in_chk_valid_next;
       turn_reg          <= turn_next;
-      line_head_reg     <= line_head_next;
-      line_tail_reg     <= line_tail_next;
-      line_count_reg    <= line_count_next;
-      line_live_reg     <= line_live_next;
-      line_wait_reg     <= line_wait_next;
-      chk_head_reg      <= chk_head_next;
-      chk_tail_reg      <= chk_tail_next;
-      chk_count_reg     <= chk_count_next;
-      chk_live_reg      <= chk_live_next;
-      chk_wait_reg      <= chk_wait_next;
       fault_valid_reg   <= fault_valid_next;
     end
     in_line_kind_reg   <= in_line_kind_next;
@@ -726,36 +643,26 @@ module ojv_xlat #(
     fault_tag_reg      <= fault_tag_next;
     fault_elem_reg     <= fault_elem_next;
     fault_cause_reg    <= fault_cause_next;
-    for (i = 0; i < LINE_DEPTH; i = i + 1) begin
-      line_idx_reg[i]    <= line_idx_next[i];
-      line_status_reg[i] <= line_status_next[i];
-      line_ppn_reg[i]    <= line_ppn_next[i];
-    end
-    for (i = 0; i < CHK_DEPTH; i = i + 1) begin
-      chk_idx_reg[i]    <= chk_idx_next[i];
-      chk_status_reg[i] <= chk_status_next[i];
-      chk_ppn_reg[i]    <= chk_ppn_next[i];
-    end
   end
 
   // Queue payload storage, not reset
   always @(posedge clk) begin
     if (line_push) begin
-      line_kind_mem[line_tail_reg]  <= in_line_kind_reg;
-      line_last_mem[line_tail_reg]  <= in_line_last_reg;
-      line_ent_mem[line_tail_reg]   <= in_line_ent_reg;
-      line_tag_mem[line_tail_reg]   <= in_line_tag_reg;
-      line_fof_mem[line_tail_reg]   <= in_line_fof_reg;
-      line_lidx_mem[line_tail_reg]  <= in_line_lidx_reg;
-      line_bmask_mem[line_tail_reg] <= in_line_bmask_reg;
-      line_elem_mem[line_tail_reg]  <= in_line_elem_reg;
-      line_reg_mem[line_tail_reg]   <= in_line_reg_reg;
-      line_rel_mem[line_tail_reg]   <= in_line_rel_reg;
-      line_rot_mem[line_tail_reg]   <= in_line_rot_reg;
+      line_kind_mem[line_tail]  <= in_line_kind_reg;
+      line_last_mem[line_tail]  <= in_line_last_reg;
+      line_ent_mem[line_tail]   <= in_line_ent_reg;
+      line_tag_mem[line_tail]   <= in_line_tag_reg;
+      line_fof_mem[line_tail]   <= in_line_fof_reg;
+      line_lidx_mem[line_tail]  <= in_line_lidx_reg;
+      line_bmask_mem[line_tail] <= in_line_bmask_reg;
+      line_elem_mem[line_tail]  <= in_line_elem_reg;
+      line_reg_mem[line_tail]   <= in_line_reg_reg;
+      line_rel_mem[line_tail]   <= in_line_rel_reg;
+      line_rot_mem[line_tail]   <= in_line_rot_reg;
     end
     if (chk_push) begin
-      chk_ent_mem[chk_tail_reg]  <= in_chk_ent_reg;
-      chk_page_mem[chk_tail_reg] <= in_chk_page_reg;
+      chk_ent_mem[chk_tail]  <= in_chk_ent_reg;
+      chk_page_mem[chk_tail] <= in_chk_page_reg;
     end
   end
 
@@ -763,16 +670,16 @@ module ojv_xlat #(
   assign ld_valid = ld_offer;
   assign ld_tag = head_tag;
   assign ld_line = head_line;
-  assign ld_bmask = line_bmask_mem[line_head_reg];
-  assign ld_elem = line_elem_mem[line_head_reg];
-  assign ld_reg = line_reg_mem[line_head_reg];
-  assign ld_rot = line_rot_mem[line_head_reg];
+  assign ld_bmask = line_bmask_mem[line_head];
+  assign ld_elem = line_elem_mem[line_head];
+  assign ld_reg = line_reg_mem[line_head];
+  assign ld_rot = line_rot_mem[line_head];
 
   assign wbe_issue_valid = ld_offer && ld_ready;
   assign wbe_issue_tag = head_tag;
   assign wbe_end_valid = end_pulse;
   assign wbe_end_tag = head_tag;
-  assign wbe_end_fof = line_fof_mem[line_head_reg];
+  assign wbe_end_fof = line_fof_mem[line_head];
   assign wbe_end_err = end_err;
   assign wbe_end_elem = end_err ? end_elem : {`OJV_ELEM_W{1'b0}};
   assign wbe_end_cause = end_err ? end_cause : {`OJV_CAUSE_W{1'b0}};
@@ -782,16 +689,16 @@ module ojv_xlat #(
 
   assign sl_valid = sl_offer;
   assign sl_end = head_last;
-  assign sl_ent = line_ent_mem[line_head_reg];
+  assign sl_ent = line_ent_mem[line_head];
   assign sl_line = head_line;
-  assign sl_bmask = sl_empty ? {VLENB{1'b0}} : line_bmask_mem[line_head_reg];
-  assign sl_rel = line_rel_mem[line_head_reg];
-  assign sl_rot = line_rot_mem[line_head_reg];
+  assign sl_bmask = sl_empty ? {VLENB{1'b0}} : line_bmask_mem[line_head];
+  assign sl_rel = line_rel_mem[line_head];
+  assign sl_rot = line_rot_mem[line_head];
 
-  assign chk_rsp_ent = chk_ent_mem[chk_head_reg];
-  assign chk_rsp_page = chk_page_mem[chk_head_reg];
-  assign chk_rsp_status = chk_status_reg[chk_head_reg];
-  assign chk_rsp_ppn = chk_ppn_reg[chk_head_reg];
+  assign chk_rsp_ent = chk_ent_mem[chk_head];
+  assign chk_rsp_page = chk_page_mem[chk_head];
+  assign chk_rsp_status = chk_head_status;
+  assign chk_rsp_ppn = chk_head_ppn;
 
   assign idle = !in_line_valid_reg && !in_chk_valid_reg && !head_valid && !chk_head_valid &&
       !miss_busy && !fault_valid_reg;

@@ -363,7 +363,7 @@ NUM_OPS
 
   // Registers take their reset at the first reset edge, so valids are checked
   // from the second reset cycle on
-  logic reset_seen;
+  logic reset_seen = 1'b0;
   always @(posedge clk) reset_seen <= !rst_n;
 
   a_valid_in_reset :
@@ -483,7 +483,7 @@ bind ojv_xlat ojv_xlat_chk #(
     .PA_W       (PA_W)
 ) u_xlat_chk (
     .*,
-    .line_count(line_count_reg),
-    .chk_count (chk_count_reg),
+    .line_count(u_line_pend.count_reg),
+    .chk_count (u_chk_pend.count_reg),
     .sent_count(u_miss.sent_count)
 );
