@@ -82,7 +82,15 @@ module ojv_xlat_chk #(
 
     input logic idle,
 
-    // Internal queue levels
+    // Internal queue levels and moves
+    input logic       line_push,
+    input logic       line_pop,
+    input logic       line_full,
+    input logic       head_valid,
+    input logic       chk_push,
+    input logic       chk_pop,
+    input logic       chk_full,
+    input logic       chk_head_valid,
     input logic [3:0] line_count,
     input logic [2:0] chk_count,
     input logic [2:0] sent_count
@@ -377,6 +385,18 @@ NUM_OPS
 
   a_chk_queue :
   assert property (@(posedge clk) disable iff (!rst_n) chk_count <= CHK_DEPTH);
+
+  a_line_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n) line_push |-> !line_full);
+
+  a_line_pop_item :
+  assert property (@(posedge clk) disable iff (!rst_n) line_pop |-> head_valid);
+
+  a_chk_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_push |-> !chk_full);
+
+  a_chk_pop_item :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_pop |-> chk_head_valid);
 
   a_sent_fifo :
   assert property (@(posedge clk) disable iff (!rst_n) int'(sent_count) == in_flight);
