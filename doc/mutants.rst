@@ -83,49 +83,49 @@ The table below gives the result of every row with all eight units listed. It co
      - Caught by
    * - M01
      - disp
-     - ``ojv_disp.v:449``
+     - ``ojv_disp.v:472``
      - control
      - ``top:us_load 1``
      - killed
      - assertion at ``ojv_disp_chk.sv:89``
    * - M02
      - disp
-     - ``ojv_disp.v:448``
+     - ``ojv_disp.v:471``
      - control
      - ``top:us_load 1``
      - killed
      - assertion at ``ojv_disp_chk.sv:308``
    * - M03
      - disp
-     - ``ojv_disp.v:310``
+     - ``ojv_disp.v:332``
      - data
      - ``top:whole_reg 1``
      - killed
      - assertion at ``ojv_disp_chk.sv:164``
    * - M05
      - ord
-     - ``ojv_ord.v:671``
+     - ``ojv_ord.v:673``
      - control
      - ``top:us_store 1``
      - killed
      - cycle watchdog
    * - M06
      - ord
-     - ``ojv_ord.v:688``
+     - ``ojv_ord.v:690``
      - control
      - ``top:us_store 1``
      - killed
      - assertion ``a_chk_rsp_pending``
    * - M07
      - ord
-     - ``ojv_ord.v:484``
+     - ``ojv_ord.v:486``
      - data
      - ``top:store_load 1``
      - killed
      - testbench compare
    * - M08
      - ord
-     - ``ojv_ord.v:698``
+     - ``ojv_ord.v:700``
      - data
      - ``top:alias 1``
      - waived
@@ -160,14 +160,14 @@ The table below gives the result of every row with all eight units listed. It co
      - eqy, ``M12.eqy``
    * - M14
      - xlat
-     - ``ojv_xlat.v:615``
+     - ``ojv_xlat.v:639``
      - control
      - ``top:us_load 1``
      - killed
      - assertion ``a_chk_rsp_pending``
    * - M16
      - xlat
-     - ``ojv_xlat.v:514``
+     - ``ojv_xlat.v:538``
      - data
      - ``top:us_store 1``
      - killed
