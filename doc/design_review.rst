@@ -175,9 +175,9 @@ Later changes
      - A load whose page check faults gets no range for that page. Case: a younger load overlaps an older store only on a page that faults for the load. Its pass takes that page's fault from the check and never translates the page again (L3), so no byte of that page is read.
      - none
      - adopted
-     - the random fault tests, which mix stores, loads and faulting pages; no directed test isolates this case yet
+     - top-level test ``load_fault_at_check_then_mapped``, which maps the faulted page valid before the pass; the random fault tests
    * - L3
      - A load whose pages were checked reads with the frames and statuses of its check and never translates those pages again, as a store's perform pass does. Before this change its pass translated every line again. Case: older store S writes physical line X, and load L's page P is checked, maps to frame Z and so L is not held. Before L's pass, P leaves the page cache and now maps X (a PTE changed without a fence, or a page whose check faulted is valid on the new walk, because faults are not cached). L then read X before S had written it. Cases worked through: a load checked on one page of two, because the older store left before page 1 was sent (page 1 is translated in the pass, and no older store is left to order against); page 0 faulted and page 1 fine (the pass traps at the lowest active element on page 0, or reads only page 1 when page 0 has no active element); fault-only-first (a fault on page 1 trims ``vl`` to the lowest active element there); a kill during the pass (its items are dropped by tag as before); the element that straddles both pages (its bytes on page 1 are in the first line of page 1, whose lowest element it is, so a page-1 fault binds to it).
      - data corruption
      - adopted
-     - the assertions ``a_nxt_load_pages`` and ``a_nxt_load_checked`` in the ord checker and ``a_given_page`` in the xlat checker, in every top-level run; no directed test of a remap between check and pass is in the suite yet
+     - the assertions ``a_nxt_load_pages`` and ``a_nxt_load_checked`` in the ord checker and ``a_given_page`` in the xlat checker, in every top-level run; top-level tests ``load_remap_after_check`` (the page is evicted from the page cache and remapped onto the store's frame between check and pass) and ``load_fault_at_check_then_mapped``, both of which failed on the RTL before this change
