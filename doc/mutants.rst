@@ -244,21 +244,21 @@ The table below gives the result of every row with all eight units listed. It co
      - cycle watchdog
    * - M25
      - st
-     - ``ojv_st_cap.v:505``
+     - ``ojv_st_cap.v:501``
      - control
      - ``unit:st``
      - killed
      - testbench compare
    * - M26
      - st
-     - ``ojv_st_cap.v:485``
+     - ``ojv_st_cap.v:481``
      - control
      - ``unit:st``
      - killed
      - assertion ``a_slots_conserved``
    * - M27
      - st
-     - ``ojv_st_cap.v:493``
+     - ``ojv_st_cap.v:489``
      - data
      - ``unit:st``
      - killed
@@ -285,14 +285,14 @@ The table below gives the result of every row with all eight units listed. It co
      - killed
      - assertion at ``ojv_regs_chk.sv:46``
 
-``M25`` and ``M27`` are caught only by the store testbench's check that the overlap hold was exercised at all. Both mutants slow the capture side so much that no two writes meet on a line, so the kill is real but indirect.
+``M25`` is caught only by the store testbench's checks that the overlap hold and the list lines were exercised at all. It slows the capture side so much that no two writes meet on a line and few list stores get through, so the kill is real but indirect. ``M27`` used to be caught the same way; since the list-store traffic was added to that testbench, its wrong capture-done timing also shows up as wrong write data.
 
 Rows that left the table
 ------------------------
 
 ``M04`` (``rtl/ojv_disp.v`` line 175, ``i = i + 1`` to ``i = i - 1`` in the kill-mask loop) does not build. slang stops with ``rtl/ojv_disp.v:175:5: error: unroll limit of 4000 exhausted``, and Yosys elaboration fails the same way. Verilator accepted it, and the simulation then looped inside one evaluation until the wall-clock limit, so the slang step was added to every mutant build.
 
-The store-slot change moved the lines of ``M25``, ``M26`` and ``M27`` in ``rtl/ojv_st_cap.v``; they are now 505, 485 and 493. Their text is unchanged, so only the line numbers were updated.
+The store-slot change and later the slot lookup of list lines moved the lines of ``M25``, ``M26`` and ``M27`` in ``rtl/ojv_st_cap.v``; they are now 501, 481 and 489. Their text is unchanged, so only the line numbers were updated.
 
 Survivors
 ---------

@@ -319,13 +319,13 @@ module ojv_lsu #(
   wire                       st_idle;
   wire                       fence_fire;
 
-  // List lines: the contiguous engine sends none, and rtrk and st take no
-  // piece list yet
+  // List lines: the contiguous engine sends none, and rtrk takes no piece
+  // list yet
   assign lq_list = 1'b0;
   assign lq_ord = 1'b0;
   assign lq_pieces = {`OJV_PCS_W{1'b0}};
   /* verilator lint_off UNUSEDSIGNAL */
-  wire list_unused = ld_list | ld_ord | (|ld_pieces) | sl_list | sl_ord | (|sl_pieces);
+  wire list_unused = ld_list | ld_ord | (|ld_pieces);
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign s_fence_ready = rst_n & disp_idle & ord_idle & xlat_idle & rtrk_idle & wb_idle & st_idle;
@@ -717,6 +717,9 @@ module ojv_lsu #(
       .sl_bmask       (sl_bmask),
       .sl_rel         (sl_rel),
       .sl_rot         (sl_rot),
+      .sl_list        (sl_list),
+      .sl_ord         (sl_ord),
+      .sl_pieces      (sl_pieces),
       .m_axi_awvalid  (m_axi_awvalid),
       .m_axi_awready  (m_axi_awready),
       .m_axi_awid     (m_axi_awid),

@@ -1,8 +1,8 @@
 // Store unit: operand capture, data slots, line assembly and AXI writes
 //
-// We capture a store's data group into data slots and its mask into an
-// operand image before it completes, then assemble its lines from the slots
-// after commit and write them over AXI. The capture, assembly and write-tracker
+// We capture a store's data group into data slots and its mask and index
+// registers into operand images before it completes, then assemble its lines
+// from the slots after commit and write them over AXI. The capture, assembly and write-tracker
 // parts are sub-modules; the two RAMs sit here between them.
 `include "ojv_defs.vh"
 
@@ -59,6 +59,9 @@ module ojv_st #(
     input  wire [             VLEN/8-1:0] sl_bmask,
     input  wire [                    3:0] sl_rel,
     input  wire [     $clog2(VLEN/8)-1:0] sl_rot,
+    input  wire                           sl_list,
+    input  wire                           sl_ord,
+    input  wire [         `OJV_PCS_W-1:0] sl_pieces,
 
     output wire                m_axi_awvalid,
     input  wire                m_axi_awready,
@@ -98,37 +101,36 @@ module ojv_st #(
   localparam IMG_W = $clog2(NUM_IMGS);
   localparam LINE_W = PA_W - $clog2(VLENB);
 
-  wire              slot_wr_en;
-  wire [SLOT_W-1:0] slot_wr_addr;
-  wire              slot_rd_en;
-  wire [SLOT_W-1:0] slot_rd_addr;
-  wire [  VLEN-1:0] slot_rd_data;
-  wire              img_wr_en;
-  wire [ IMG_W-1:0] img_wr_addr;
-  wire              img_ram_rd_en;
-  wire [ IMG_W-1:0] img_ram_rd_addr;
+  wire                slot_wr_en;
+  wire [  SLOT_W-1:0] slot_wr_addr;
+  wire                slot_rd_en;
+  wire [  SLOT_W-1:0] slot_rd_addr;
+  wire [    VLEN-1:0] slot_rd_data;
+  wire                img_wr_en;
+  wire [   IMG_W-1:0] img_wr_addr;
+  wire                img_ram_rd_en;
+  wire [   IMG_W-1:0] img_ram_rd_addr;
 
-  wire [ ENT_W-1:0] lk_ent;
-  wire [       3:0] lk_rel;
-  wire [SLOT_W-1:0] lk_slot_lo;
-  wire [SLOT_W-1:0] lk_slot_hi;
-  wire              end_free_valid;
-  wire [ ENT_W-1:0] end_free_ent;
-  wire              rd_free_valid;
-  wire [ ENT_W-1:0] rd_free_ent;
+  wire [   ENT_W-1:0] lk_ent;
+  wire [8*SLOT_W-1:0] lk_row;
+  wire                end_free_valid;
+  wire [   ENT_W-1:0] end_free_ent;
+  wire                rd_free_valid;
+  wire [   ENT_W-1:0] rd_free_ent;
 
-  wire              q_valid;
-  wire              q_ready;
-  wire              q_is_line;
-  wire              q_end;
-  wire [ ENT_W-1:0] q_ent;
-  wire [LINE_W-1:0] q_line;
-  wire [ VLENB-1:0] q_strb;
-  wire [  VLEN-1:0] q_data;
+  wire                q_valid;
+  wire                q_ready;
+  wire                q_is_line;
+  wire                q_end;
+  wire                q_ord;
+  wire [   ENT_W-1:0] q_ent;
+  wire [  LINE_W-1:0] q_line;
+  wire [   VLENB-1:0] q_strb;
+  wire [    VLEN-1:0] q_data;
 
-  wire              cap_idle;
-  wire              asm_idle;
-  wire              wtrk_idle;
+  wire                cap_idle;
+  wire                asm_idle;
+  wire                wtrk_idle;
 
   ojv_st_cap #(
       .VLEN     (VLEN),
@@ -169,9 +171,7 @@ module ojv_st #(
       .img_ram_rd_en  (img_ram_rd_en),
       .img_ram_rd_addr(img_ram_rd_addr),
       .lk_ent         (lk_ent),
-      .lk_rel         (lk_rel),
-      .lk_slot_lo     (lk_slot_lo),
-      .lk_slot_hi     (lk_slot_hi),
+      .lk_row         (lk_row),
       .end_free_valid (end_free_valid),
       .end_free_ent   (end_free_ent),
       .rd_free_valid  (rd_free_valid),
@@ -224,10 +224,11 @@ module ojv_st #(
       .sl_bmask      (sl_bmask),
       .sl_rel        (sl_rel),
       .sl_rot        (sl_rot),
+      .sl_list       (sl_list),
+      .sl_ord        (sl_ord),
+      .sl_pieces     (sl_pieces),
       .lk_ent        (lk_ent),
-      .lk_rel        (lk_rel),
-      .lk_slot_lo    (lk_slot_lo),
-      .lk_slot_hi    (lk_slot_hi),
+      .lk_row        (lk_row),
       .slot_rd_en    (slot_rd_en),
       .slot_rd_addr  (slot_rd_addr),
       .slot_rd_data  (slot_rd_data),
@@ -239,6 +240,7 @@ module ojv_st #(
       .q_ready       (q_ready),
       .q_is_line     (q_is_line),
       .q_end         (q_end),
+      .q_ord         (q_ord),
       .q_ent         (q_ent),
       .q_line        (q_line),
       .q_strb        (q_strb),
@@ -259,6 +261,7 @@ module ojv_st #(
       .q_ready      (q_ready),
       .q_is_line    (q_is_line),
       .q_end        (q_end),
+      .q_ord        (q_ord),
       .q_ent        (q_ent),
       .q_line       (q_line),
       .q_strb       (q_strb),

@@ -5,8 +5,10 @@
 // the slot read for the previous line, so an in-order store reads one slot per
 // line whether it is aligned or not. We rotate the two halves into line order
 // in a stage of their own and queue finished lines for the write tracker.
-// Reads are issued only when the queue has room, so nothing past the slot read
-// ever stalls.
+// A list line reads each group register its pieces use, one per cycle, and
+// merges the bytes of each read into an accumulator by a per-byte plan that
+// the last covering piece decides. Reads are issued only when the queue has
+// room, so nothing past the slot read ever stalls.
 `include "ojv_defs.vh"
 
 module ojv_st_asm #(
@@ -26,11 +28,12 @@ module ojv_st_asm #(
     input  wire [             VLEN/8-1:0] sl_bmask,
     input  wire [                    3:0] sl_rel,
     input  wire [     $clog2(VLEN/8)-1:0] sl_rot,
+    input  wire                           sl_list,
+    input  wire                           sl_ord,
+    input  wire [         `OJV_PCS_W-1:0] sl_pieces,
 
-    output wire [  $clog2(NUM_OPS)-1:0] lk_ent,
-    output wire [                  3:0] lk_rel,
-    input  wire [$clog2(NUM_SLOTS)-1:0] lk_slot_lo,
-    input  wire [$clog2(NUM_SLOTS)-1:0] lk_slot_hi,
+    output wire [    $clog2(NUM_OPS)-1:0] lk_ent,
+    input  wire [8*$clog2(NUM_SLOTS)-1:0] lk_row,
 
     output wire                         slot_rd_en,
     output wire [$clog2(NUM_SLOTS)-1:0] slot_rd_addr,
@@ -45,6 +48,7 @@ module ojv_st_asm #(
     input  wire                           q_ready,
     output wire                           q_is_line,
     output wire                           q_end,
+    output wire                           q_ord,
     output wire [    $clog2(NUM_OPS)-1:0] q_ent,
     output wire [PA_W-$clog2(VLEN/8)-1:0] q_line,
     output wire [             VLEN/8-1:0] q_strb,
@@ -61,104 +65,190 @@ module ojv_st_asm #(
   localparam REL_W = 4;
   localparam Q_DEPTH = 4;
   localparam QCNT_W = $clog2(Q_DEPTH + 1);
-  localparam Q_W = 1 + ENT_W + LINE_W + VLENB + VLEN;
+  localparam Q_W = 2 + ENT_W + LINE_W + VLENB + VLEN;
+  localparam MAX_REGS = 8;
+  localparam RSEL_W = 3;
+  localparam ROW_W = MAX_REGS * SLOT_W;
 
   // Item waiting for its slot reads
-  reg               in_valid_reg;
-  reg               in_valid_next;
-  reg               in_phase_reg;
-  reg               in_phase_next;
-  reg               in_end_reg;
-  reg               in_end_next;
-  reg  [ ENT_W-1:0] in_ent_reg;
-  reg  [ ENT_W-1:0] in_ent_next;
-  reg  [LINE_W-1:0] in_line_reg;
-  reg  [LINE_W-1:0] in_line_next;
-  reg  [ VLENB-1:0] in_bmask_reg;
-  reg  [ VLENB-1:0] in_bmask_next;
-  reg  [ REL_W-1:0] in_rel_reg;
-  reg  [ REL_W-1:0] in_rel_next;
-  reg  [ ROT_W-1:0] in_rot_reg;
-  reg  [ ROT_W-1:0] in_rot_next;
-  reg               in_need_lo_reg;
-  reg               in_need_lo_next;
-  reg               in_need_hi_reg;
-  reg               in_need_hi_next;
-  reg  [SLOT_W-1:0] in_slot_lo_reg;
-  reg  [SLOT_W-1:0] in_slot_lo_next;
-  reg  [SLOT_W-1:0] in_slot_hi_reg;
-  reg  [SLOT_W-1:0] in_slot_hi_next;
+  reg                              in_valid_reg;
+  reg                              in_valid_next;
+  reg                              in_phase_reg;
+  reg                              in_phase_next;
+  reg                              in_end_reg;
+  reg                              in_end_next;
+  reg     [             ENT_W-1:0] in_ent_reg;
+  reg     [             ENT_W-1:0] in_ent_next;
+  reg     [            LINE_W-1:0] in_line_reg;
+  reg     [            LINE_W-1:0] in_line_next;
+  reg     [             VLENB-1:0] in_bmask_reg;
+  reg     [             VLENB-1:0] in_bmask_next;
+  reg     [             REL_W-1:0] in_rel_reg;
+  reg     [             REL_W-1:0] in_rel_next;
+  reg     [             ROT_W-1:0] in_rot_reg;
+  reg     [             ROT_W-1:0] in_rot_next;
+  reg                              in_need_lo_reg;
+  reg                              in_need_lo_next;
+  reg                              in_need_hi_reg;
+  reg                              in_need_hi_next;
+  reg     [             ROW_W-1:0] in_row_reg;
+  reg     [             ROW_W-1:0] in_row_next;
+  reg                              in_list_reg;
+  reg                              in_list_next;
+  reg                              in_ord_reg;
+  reg                              in_ord_next;
+  reg     [        `OJV_PCS_W-1:0] in_pieces_reg;
+  reg     [        `OJV_PCS_W-1:0] in_pieces_next;
+  reg     [          MAX_REGS-1:0] in_rels_reg;
+  reg     [          MAX_REGS-1:0] in_rels_next;
 
   // What the carry register will hold once the reads issued so far land
-  reg               tag_valid_reg;
-  reg               tag_valid_next;
-  reg  [ ENT_W-1:0] tag_ent_reg;
-  reg  [ ENT_W-1:0] tag_ent_next;
-  reg  [ REL_W-1:0] tag_rel_reg;
-  reg  [ REL_W-1:0] tag_rel_next;
+  reg                              tag_valid_reg;
+  reg                              tag_valid_next;
+  reg     [             ENT_W-1:0] tag_ent_reg;
+  reg     [             ENT_W-1:0] tag_ent_next;
+  reg     [             REL_W-1:0] tag_rel_reg;
+  reg     [             REL_W-1:0] tag_rel_next;
 
   // Slot read in flight
-  reg               rd_valid_reg;
-  reg               rd_valid_next;
-  reg               rd_read_reg;
-  reg               rd_read_next;
-  reg               rd_last_reg;
-  reg               rd_last_next;
-  reg               rd_lo_now_reg;
-  reg               rd_lo_now_next;
-  reg               rd_end_reg;
-  reg               rd_end_next;
-  reg  [ ENT_W-1:0] rd_ent_reg;
-  reg  [ ENT_W-1:0] rd_ent_next;
-  reg  [LINE_W-1:0] rd_line_reg;
-  reg  [LINE_W-1:0] rd_line_next;
-  reg  [ VLENB-1:0] rd_bmask_reg;
-  reg  [ VLENB-1:0] rd_bmask_next;
-  reg  [ ROT_W-1:0] rd_rot_reg;
-  reg  [ ROT_W-1:0] rd_rot_next;
+  reg                              rd_valid_reg;
+  reg                              rd_valid_next;
+  reg                              rd_read_reg;
+  reg                              rd_read_next;
+  reg                              rd_last_reg;
+  reg                              rd_last_next;
+  reg                              rd_lo_now_reg;
+  reg                              rd_lo_now_next;
+  reg                              rd_end_reg;
+  reg                              rd_end_next;
+  reg     [             ENT_W-1:0] rd_ent_reg;
+  reg     [             ENT_W-1:0] rd_ent_next;
+  reg     [            LINE_W-1:0] rd_line_reg;
+  reg     [            LINE_W-1:0] rd_line_next;
+  reg     [             VLENB-1:0] rd_bmask_reg;
+  reg     [             VLENB-1:0] rd_bmask_next;
+  reg     [             ROT_W-1:0] rd_rot_reg;
+  reg     [             ROT_W-1:0] rd_rot_next;
+  reg                              rd_list_reg;
+  reg                              rd_list_next;
+  reg                              rd_ord_reg;
+  reg                              rd_ord_next;
+  reg     [             VLENB-1:0] rd_take_reg;
+  reg     [             VLENB-1:0] rd_take_next;
+  reg     [       VLENB*ROT_W-1:0] rd_src_reg;
+  reg     [       VLENB*ROT_W-1:0] rd_src_next;
 
-  reg  [  VLEN-1:0] carry_reg;
-  reg  [  VLEN-1:0] carry_next;
+  reg     [              VLEN-1:0] carry_reg;
+  reg     [              VLEN-1:0] carry_next;
+
+  // List line being merged
+  reg     [              VLEN-1:0] acc_reg;
+  reg     [              VLEN-1:0] acc_next;
 
   // Rotate stage
-  reg               sh_valid_reg;
-  reg               sh_valid_next;
-  reg               sh_end_reg;
-  reg               sh_end_next;
-  reg  [ ENT_W-1:0] sh_ent_reg;
-  reg  [ ENT_W-1:0] sh_ent_next;
-  reg  [LINE_W-1:0] sh_line_reg;
-  reg  [LINE_W-1:0] sh_line_next;
-  reg  [ VLENB-1:0] sh_bmask_reg;
-  reg  [ VLENB-1:0] sh_bmask_next;
-  reg  [ ROT_W-1:0] sh_rot_reg;
-  reg  [ ROT_W-1:0] sh_rot_next;
-  reg  [  VLEN-1:0] sh_hi_reg;
-  reg  [  VLEN-1:0] sh_hi_next;
-  reg  [  VLEN-1:0] sh_lo_reg;
-  reg  [  VLEN-1:0] sh_lo_next;
+  reg                              sh_valid_reg;
+  reg                              sh_valid_next;
+  reg                              sh_end_reg;
+  reg                              sh_end_next;
+  reg     [             ENT_W-1:0] sh_ent_reg;
+  reg     [             ENT_W-1:0] sh_ent_next;
+  reg     [            LINE_W-1:0] sh_line_reg;
+  reg     [            LINE_W-1:0] sh_line_next;
+  reg     [             VLENB-1:0] sh_bmask_reg;
+  reg     [             VLENB-1:0] sh_bmask_next;
+  reg     [             ROT_W-1:0] sh_rot_reg;
+  reg     [             ROT_W-1:0] sh_rot_next;
+  reg                              sh_list_reg;
+  reg                              sh_list_next;
+  reg                              sh_ord_reg;
+  reg                              sh_ord_next;
+  reg     [              VLEN-1:0] sh_hi_reg;
+  reg     [              VLEN-1:0] sh_hi_next;
+  reg     [              VLEN-1:0] sh_lo_reg;
+  reg     [              VLEN-1:0] sh_lo_next;
 
-  reg               carry_hit;
-  reg               read_lo;
-  reg               room;
-  reg               in_done;
-  reg               issue;
-  reg  [SLOT_W-1:0] issue_slot;
-  reg  [ VLENB-1:0] low_bytes;
+  reg                              carry_hit;
+  reg                              read_lo;
+  reg                              room;
+  reg                              in_done;
+  reg                              issue;
+  reg     [            SLOT_W-1:0] issue_slot;
+  reg     [             VLENB-1:0] low_bytes;
+  reg     [            RSEL_W-1:0] rel_hi;
+  reg     [            RSEL_W-1:0] rel_lo;
+  reg     [          MAX_REGS-1:0] sl_rels;
+  reg     [            RSEL_W-1:0] list_rel;
+  reg     [          MAX_REGS-1:0] rels_left;
 
-  wire [   ROT_W:0] back_bytes;
-  wire [2*VLEN-1:0] pair;
+  // List merge plan
+  reg     [ `OJV_PIECES*VLENB-1:0] piece_bytes;
+  reg     [ `OJV_PIECES*ROT_W-1:0] delta;
+  reg     [`OJV_PIECES*RSEL_W-1:0] piece_rel;
+  reg     [             VLENB-1:0] plan_valid;
+  reg     [      VLENB*RSEL_W-1:0] plan_rel;
+  reg     [       VLENB*ROT_W-1:0] plan_src;
+  reg     [             ROT_W-1:0] src_byte;
+  // Assembly does not need the element index of a piece
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg     [         `OJV_PC_W-1:0] piece;
+  /* verilator lint_on UNUSEDSIGNAL */
+  integer                          p;
+  integer                          k;
+
+  wire    [               ROT_W:0] back_bytes;
+  wire    [            2*VLEN-1:0] pair;
   // Only the low half of the shifted pair is the line
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [2*VLEN-1:0] pair_shifted;
+  wire    [            2*VLEN-1:0] pair_shifted;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [   Q_W-1:0] q_in;
-  wire [   Q_W-1:0] q_out;
+  wire    [               Q_W-1:0] q_in;
+  wire    [               Q_W-1:0] q_out;
   // Always high by the room check; the bound checker asserts it
   /* verilator lint_off UNUSEDSIGNAL */
-  wire              q_in_ready;
+  wire                             q_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [QCNT_W-1:0] q_count;
+  wire    [            QCNT_W-1:0] q_count;
+
+  // Merge plan of the list line: the last piece that covers a byte supplies it
+  always @* begin
+    for (p = 0; p < `OJV_PIECES; p = p + 1) begin
+      piece = in_pieces_reg[p*`OJV_PC_W+:`OJV_PC_W];
+      piece_bytes[p*VLENB+:VLENB] = {VLENB{piece[`OJV_PC_VALID]}} &
+          (~({VLENB{1'b1}} << ({1'b0, piece[`OJV_PC_LEN]} + 4'd1)) << piece[`OJV_PC_OFF]);
+      delta[p*ROT_W+:ROT_W] = piece[`OJV_PC_RBY] - piece[`OJV_PC_OFF];
+      piece_rel[p*RSEL_W+:RSEL_W] = piece[`OJV_PC_REL];
+    end
+    plan_valid = {VLENB{1'b0}};
+    plan_rel   = {(VLENB * RSEL_W) {1'b0}};
+    plan_src   = {(VLENB * ROT_W) {1'b0}};
+    for (k = 0; k < VLENB; k = k + 1) begin
+      for (p = 0; p < `OJV_PIECES; p = p + 1) begin
+        if (piece_bytes[p*VLENB+k]) begin
+          plan_valid[k] = 1'b1;
+          plan_rel[k*RSEL_W+:RSEL_W] = piece_rel[p*RSEL_W+:RSEL_W];
+          plan_src[k*ROT_W+:ROT_W] = k[ROT_W-1:0] + delta[p*ROT_W+:ROT_W];
+        end
+      end
+    end
+
+    // Group registers the incoming list line reads
+    sl_rels = {MAX_REGS{1'b0}};
+    for (p = 0; p < `OJV_PIECES; p = p + 1) begin
+      piece = sl_pieces[p*`OJV_PC_W+:`OJV_PC_W];
+      if (piece[`OJV_PC_VALID]) begin
+        sl_rels[piece[`OJV_PC_REL]] = 1'b1;
+      end
+    end
+
+    // Lowest register still to read
+    list_rel = {RSEL_W{1'b0}};
+    for (p = MAX_REGS - 1; p >= 0; p = p - 1) begin
+      if (in_rels_reg[p]) begin
+        list_rel = p[RSEL_W-1:0];
+      end
+    end
+    rels_left = in_rels_reg & (in_rels_reg - 1'b1);
+  end
 
   // Which halves of the incoming line carry strobed bytes
   always @* begin
@@ -173,8 +263,11 @@ module ojv_st_asm #(
     in_rot_next = in_rot_reg;
     in_need_lo_next = in_need_lo_reg;
     in_need_hi_next = in_need_hi_reg;
-    in_slot_lo_next = in_slot_lo_reg;
-    in_slot_hi_next = in_slot_hi_reg;
+    in_row_next = in_row_reg;
+    in_list_next = in_list_reg;
+    in_ord_next = in_ord_reg;
+    in_pieces_next = in_pieces_reg;
+    in_rels_next = in_rels_reg;
     tag_valid_next = tag_valid_reg;
     tag_ent_next = tag_ent_reg;
     tag_rel_next = tag_rel_reg;
@@ -184,8 +277,10 @@ module ojv_st_asm #(
     read_lo = in_need_lo_reg & ~in_phase_reg & ~carry_hit;
     room = ({{(QCNT_W - 1) {1'b0}}, rd_valid_reg & rd_last_reg} +
             {{(QCNT_W - 1) {1'b0}}, sh_valid_reg} + q_count) < Q_DEPTH[QCNT_W-1:0];
+    rel_hi = in_rel_reg[RSEL_W-1:0];
+    rel_lo = in_rel_reg[RSEL_W-1:0] - 1'b1;
     issue = 1'b0;
-    issue_slot = in_slot_hi_reg;
+    issue_slot = in_row_reg[rel_hi*SLOT_W+:SLOT_W];
     in_done = 1'b0;
     rd_valid_next = 1'b0;
     rd_read_next = 1'b0;
@@ -196,11 +291,26 @@ module ojv_st_asm #(
     rd_line_next = in_line_reg;
     rd_bmask_next = in_bmask_reg;
     rd_rot_next = in_rot_reg;
+    rd_list_next = in_list_reg;
+    rd_ord_next = in_ord_reg;
+    for (k = 0; k < VLENB; k = k + 1) begin
+      rd_take_next[k] = plan_valid[k] & (plan_rel[k*RSEL_W+:RSEL_W] == list_rel);
+    end
+    rd_src_next = plan_src;
     if (in_valid_reg && room) begin
       rd_valid_next = 1'b1;
-      if (read_lo) begin
+      if (in_list_reg && (in_rels_reg != {MAX_REGS{1'b0}})) begin
+        // The carry register is overwritten, so it stops matching any line
         issue = 1'b1;
-        issue_slot = in_slot_lo_reg;
+        issue_slot = in_row_reg[list_rel*SLOT_W+:SLOT_W];
+        rd_read_next = 1'b1;
+        rd_last_next = (rels_left == {MAX_REGS{1'b0}});
+        in_done = (rels_left == {MAX_REGS{1'b0}});
+        in_rels_next = rels_left;
+        tag_valid_next = 1'b0;
+      end else if (read_lo) begin
+        issue = 1'b1;
+        issue_slot = in_row_reg[rel_lo*SLOT_W+:SLOT_W];
         rd_read_next = 1'b1;
         rd_lo_now_next = ~in_need_hi_reg;
         rd_last_next = ~in_need_hi_reg;
@@ -240,18 +350,31 @@ module ojv_st_asm #(
       in_bmask_next = sl_bmask;
       in_rel_next = sl_rel;
       in_rot_next = sl_rot;
-      in_need_lo_next = |(sl_bmask & low_bytes);
-      in_need_hi_next = |(sl_bmask & ~low_bytes);
-      in_slot_lo_next = lk_slot_lo;
-      in_slot_hi_next = lk_slot_hi;
+      in_need_lo_next = ~sl_list & |(sl_bmask & low_bytes);
+      in_need_hi_next = ~sl_list & |(sl_bmask & ~low_bytes);
+      in_row_next = lk_row;
+      in_list_next = sl_list;
+      in_ord_next = sl_ord;
+      in_pieces_next = sl_pieces;
+      in_rels_next = sl_list ? sl_rels : {MAX_REGS{1'b0}};
     end
   end
 
-  // Slot data: halves of the line, and the carry for the next one
+  // Slot data: halves of the line, the carry for the next one, list merge
   always @* begin
     carry_next = carry_reg;
     if (rd_valid_reg && rd_read_reg) begin
       carry_next = slot_rd_data;
+    end
+    acc_next = acc_reg;
+    src_byte = {ROT_W{1'b0}};
+    if (rd_valid_reg && rd_read_reg && rd_list_reg) begin
+      for (k = 0; k < VLENB; k = k + 1) begin
+        src_byte = rd_src_reg[k*ROT_W+:ROT_W];
+        if (rd_take_reg[k]) begin
+          acc_next[k*8+:8] = slot_rd_data[{src_byte, 3'b000}+:8];
+        end
+      end
     end
     sh_valid_next = rd_valid_reg & rd_last_reg;
     sh_end_next   = rd_end_reg;
@@ -259,7 +382,9 @@ module ojv_st_asm #(
     sh_line_next  = rd_line_reg;
     sh_bmask_next = rd_bmask_reg;
     sh_rot_next   = rd_rot_reg;
-    sh_hi_next    = slot_rd_data;
+    sh_list_next  = rd_list_reg;
+    sh_ord_next   = rd_ord_reg;
+    sh_hi_next    = rd_list_reg ? acc_next : slot_rd_data;
     sh_lo_next    = rd_lo_now_reg ? slot_rd_data : carry_reg;
   end
 
@@ -289,8 +414,11 @@ module ojv_st_asm #(
     in_rot_reg     <= in_rot_next;
     in_need_lo_reg <= in_need_lo_next;
     in_need_hi_reg <= in_need_hi_next;
-    in_slot_lo_reg <= in_slot_lo_next;
-    in_slot_hi_reg <= in_slot_hi_next;
+    in_row_reg     <= in_row_next;
+    in_list_reg    <= in_list_next;
+    in_ord_reg     <= in_ord_next;
+    in_pieces_reg  <= in_pieces_next;
+    in_rels_reg    <= in_rels_next;
     tag_ent_reg    <= tag_ent_next;
     tag_rel_reg    <= tag_rel_next;
     rd_read_reg    <= rd_read_next;
@@ -301,12 +429,19 @@ module ojv_st_asm #(
     rd_line_reg    <= rd_line_next;
     rd_bmask_reg   <= rd_bmask_next;
     rd_rot_reg     <= rd_rot_next;
+    rd_list_reg    <= rd_list_next;
+    rd_ord_reg     <= rd_ord_next;
+    rd_take_reg    <= rd_take_next;
+    rd_src_reg     <= rd_src_next;
     carry_reg      <= carry_next;
+    acc_reg        <= acc_next;
     sh_end_reg     <= sh_end_next;
     sh_ent_reg     <= sh_ent_next;
     sh_line_reg    <= sh_line_next;
     sh_bmask_reg   <= sh_bmask_next;
     sh_rot_reg     <= sh_rot_next;
+    sh_list_reg    <= sh_list_next;
+    sh_ord_reg     <= sh_ord_next;
     sh_hi_reg      <= sh_hi_next;
     sh_lo_reg      <= sh_lo_next;
   end
@@ -316,7 +451,14 @@ module ojv_st_asm #(
   assign pair = {sh_hi_reg, sh_lo_reg};
   assign pair_shifted = pair >> {back_bytes, 3'b000};
 
-  assign q_in = {sh_end_reg, sh_ent_reg, sh_line_reg, sh_bmask_reg, pair_shifted[VLEN-1:0]};
+  assign q_in = {
+    sh_end_reg,
+    sh_ord_reg,
+    sh_ent_reg,
+    sh_line_reg,
+    sh_bmask_reg,
+    sh_list_reg ? sh_hi_reg : pair_shifted[VLEN-1:0]
+  };
 
   // Room is checked before the read, so the queue never refuses a push
   ojv_fifo #(
@@ -334,12 +476,11 @@ module ojv_st_asm #(
       .count  (q_count)
   );
 
-  assign {q_end, q_ent, q_line, q_strb, q_data} = q_out;
+  assign {q_end, q_ord, q_ent, q_line, q_strb, q_data} = q_out;
   assign q_is_line = |q_strb;
 
   assign sl_ready = rst_n & (~in_valid_reg | in_done);
   assign lk_ent = sl_ent;
-  assign lk_rel = sl_rel;
   assign slot_rd_en = issue;
   assign slot_rd_addr = issue_slot;
   assign end_free_valid = in_done & in_end_reg;

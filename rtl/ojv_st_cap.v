@@ -61,18 +61,13 @@ module ojv_st_cap #(
     output wire [$clog2(NUM_IMGS)-1:0] img_ram_rd_addr,
 
     // Slot lookup and release for line assembly
-    input  wire [  $clog2(NUM_OPS)-1:0] lk_ent,
-    // Register 8 of a group exists only as the low half of a line, so bit 3 drops out
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [                  3:0] lk_rel,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output wire [$clog2(NUM_SLOTS)-1:0] lk_slot_lo,
-    output wire [$clog2(NUM_SLOTS)-1:0] lk_slot_hi,
-    input  wire                         end_free_valid,
-    input  wire [  $clog2(NUM_OPS)-1:0] end_free_ent,
-    input  wire                         rd_free_valid,
-    input  wire [  $clog2(NUM_OPS)-1:0] rd_free_ent,
-    input  wire [$clog2(NUM_SLOTS)-1:0] rd_free_slot,
+    input  wire [    $clog2(NUM_OPS)-1:0] lk_ent,
+    output wire [8*$clog2(NUM_SLOTS)-1:0] lk_row,
+    input  wire                           end_free_valid,
+    input  wire [    $clog2(NUM_OPS)-1:0] end_free_ent,
+    input  wire                           rd_free_valid,
+    input  wire [    $clog2(NUM_OPS)-1:0] rd_free_ent,
+    input  wire [  $clog2(NUM_SLOTS)-1:0] rd_free_slot,
 
     output wire cap_idle
 );
@@ -321,7 +316,8 @@ module ojv_st_cap #(
     // perform pass, so a slot is free again as soon as it has been read. The
     // whole reservation goes back at the first read: the store is committed
     // and its pass cannot stall on capture, so the next store may reserve now
-    // and capture into the slots as they come free.
+    // and capture into the slots as they come free. List stores may read a
+    // slot for many lines, so they keep theirs to the end of the pass.
     early_free = rd_free_valid & contig_reg[rd_free_ent] & ~release_set[rd_free_ent];
 
     for (i = 0; i < NUM_OPS; i = i + 1) begin
@@ -584,7 +580,8 @@ module ojv_st_cap #(
       vmask_next[alloc_ent*`OJV_PREG_W+:`OJV_PREG_W] = st_alloc_rec[`OJV_OP_VMASK];
       vs2_next[alloc_ent*`OJV_PREG_W+:`OJV_PREG_W] = st_alloc_rec[`OJV_OP_VS2];
       masked_next[alloc_ent] = alloc_masked;
-      contig_next[alloc_ent] = (st_alloc_rec[`OJV_OP_MOP] == `OJV_MOP_UNIT);
+      contig_next[alloc_ent] = (st_alloc_rec[`OJV_OP_MOP] == `OJV_MOP_UNIT) &&
+          (st_alloc_rec[`OJV_OP_NF] == 3'd0);
       vstart_next[alloc_ent*`OJV_ELEM_W+:`OJV_ELEM_W] = st_alloc_rec[`OJV_OP_VSTART];
       evl_next[alloc_ent*`OJV_ELEM_W+:`OJV_ELEM_W] = st_alloc_rec[`OJV_OP_EVL];
       split_next[alloc_ent*`OJV_ELEM_W+:`OJV_ELEM_W] = st_alloc_split;
@@ -738,8 +735,7 @@ module ojv_st_cap #(
   assign img_ram_rd_en = ir_valid_reg;
   assign img_ram_rd_addr = ir_img_reg;
 
-  assign lk_slot_hi = slot_map_reg[(lk_ent*MAX_REGS+{29'd0, lk_rel[2:0]})*SLOT_W+:SLOT_W];
-  assign lk_slot_lo = slot_map_reg[(lk_ent*MAX_REGS+{29'd0, lk_rel[2:0]-3'd1})*SLOT_W+:SLOT_W];
+  assign lk_row = slot_map_reg[lk_ent*MAX_REGS*SLOT_W+:MAX_REGS*SLOT_W];
 
   assign cap_idle = (pb_valid_reg == 3'b000) & ~pa_valid_reg & (pq_count_reg == {(PQ_W + 1) {1'b0}}) &
       ~sa_valid_reg & ~sb_valid_reg & ~cd_valid_reg;

@@ -4,6 +4,8 @@
 // put AW and W out together, each held until its own ready. An entry keeps the
 // line address and strobes until B, and the line at the head of the queue
 // waits while it shares a strobed byte with a tracked write to the same line.
+// A line of an ordered indexed store also waits until no other ordered write
+// is in flight, so those writes reach memory in element order.
 // Per store we count writes in flight and report the store done once its last
 // item has passed and the count is zero.
 `include "ojv_defs.vh"
@@ -22,6 +24,7 @@ module ojv_st_wtrk #(
     output wire                           q_ready,
     input  wire                           q_is_line,
     input  wire                           q_end,
+    input  wire                           q_ord,
     input  wire [    $clog2(NUM_OPS)-1:0] q_ent,
     input  wire [PA_W-$clog2(VLEN/8)-1:0] q_line,
     input  wire [             VLEN/8-1:0] q_strb,
@@ -76,6 +79,8 @@ module ojv_st_wtrk #(
   reg     [ NUM_WIDS*VLENB-1:0] trk_strb_next;
   reg     [ NUM_WIDS*ENT_W-1:0] trk_ent_reg;
   reg     [ NUM_WIDS*ENT_W-1:0] trk_ent_next;
+  reg     [       NUM_WIDS-1:0] trk_ord_reg;
+  reg     [       NUM_WIDS-1:0] trk_ord_next;
 
   // AW and W being presented
   reg                           out_valid_reg;
@@ -112,6 +117,7 @@ module ojv_st_wtrk #(
 
   reg     [       NUM_WIDS-1:0] overlap;
   reg                           conflict;
+  reg                           ord_busy;
   reg                           id_valid;
   reg     [          WID_W-1:0] id_pick;
   reg                           out_free;
@@ -133,6 +139,7 @@ module ojv_st_wtrk #(
           ((trk_strb_reg[i*VLENB+:VLENB] & q_strb) != {VLENB{1'b0}});
     end
     conflict = |overlap;
+    ord_busy = |(trk_valid_reg & trk_ord_reg);
     id_valid = 1'b0;
     id_pick  = {WID_W{1'b0}};
     for (i = NUM_WIDS - 1; i >= 0; i = i - 1) begin
@@ -142,7 +149,7 @@ module ojv_st_wtrk #(
       end
     end
     out_free = ~out_valid_reg | ((~aw_pend_reg | m_axi_awready) & (~w_pend_reg | m_axi_wready));
-    move = q_valid & q_is_line & ~conflict & id_valid & out_free;
+    move = q_valid & q_is_line & ~conflict & ~(q_ord & ord_busy) & id_valid & out_free;
     pop = move | (q_valid & ~q_is_line);
     b_fire = m_axi_bvalid & rst_n;
     b_id = m_axi_bid[WID_W-1:0];
@@ -154,6 +161,7 @@ module ojv_st_wtrk #(
     trk_line_next   = trk_line_reg;
     trk_strb_next   = trk_strb_reg;
     trk_ent_next    = trk_ent_reg;
+    trk_ord_next    = trk_ord_reg;
     out_id_next     = out_id_reg;
     out_line_next   = out_line_reg;
     out_strb_next   = out_strb_reg;
@@ -176,6 +184,7 @@ module ojv_st_wtrk #(
       trk_line_next[id_pick*LINE_W+:LINE_W] = q_line;
       trk_strb_next[id_pick*VLENB+:VLENB] = q_strb;
       trk_ent_next[id_pick*ENT_W+:ENT_W] = q_ent;
+      trk_ord_next[id_pick] = q_ord;
       out_valid_next = 1'b1;
       aw_pend_next = 1'b1;
       w_pend_next = 1'b1;
@@ -246,6 +255,7 @@ module ojv_st_wtrk #(
     trk_line_reg   <= trk_line_next;
     trk_strb_reg   <= trk_strb_next;
     trk_ent_reg    <= trk_ent_next;
+    trk_ord_reg    <= trk_ord_next;
     out_id_reg     <= out_id_next;
     out_line_reg   <= out_line_next;
     out_strb_reg   <= out_strb_next;

@@ -44,6 +44,9 @@ module ojv_st_chk #(
     input wire [             VLEN/8-1:0] sl_bmask,
     input wire [                    3:0] sl_rel,
     input wire [     $clog2(VLEN/8)-1:0] sl_rot,
+    input wire                           sl_list,
+    input wire                           sl_ord,
+    input wire [         `OJV_PCS_W-1:0] sl_pieces,
 
     input wire                m_axi_awvalid,
     input wire                m_axi_awready,
@@ -82,7 +85,11 @@ module ojv_st_chk #(
     input wire [NUM_WIDS*(PA_W-$clog2(VLEN/8))-1:0] trk_line,
     input wire [               NUM_WIDS*VLEN/8-1:0] trk_strb,
     input wire [  NUM_OPS*($clog2(NUM_WIDS)+1)-1:0] wcount,
-    input wire                                      line_held
+    input wire                                      line_held,
+    input wire [                      NUM_WIDS-1:0] trk_ord,
+    input wire                                      ord_held,
+    input wire [                             8-1:0] list_rels,
+    input wire                                      list_issue
 );
 
   localparam VLENB = VLEN / 8;
@@ -145,6 +152,33 @@ module ojv_st_chk #(
     return 1'b1;
   endfunction
 
+  // Bytes covered by the valid pieces of a list line, and piece bounds
+  function automatic logic [VLENB-1:0] pieces_bytes(logic [`OJV_PCS_W-1:0] pcs);
+    logic [VLENB-1:0] m = '0;
+    for (int p = 0; p < `OJV_PIECES; p++) begin
+      logic [`OJV_PC_W-1:0] pc = pcs[p*`OJV_PC_W+:`OJV_PC_W];
+      if (pc[`OJV_PC_VALID])
+        for (int b = 0; b <= int'(pc[`OJV_PC_LEN]); b++) m[int'(pc[`OJV_PC_OFF])+b] = 1'b1;
+    end
+    return m;
+  endfunction
+
+  function automatic bit pieces_well_formed(logic [`OJV_PCS_W-1:0] pcs);
+    bit seen_unused = 1'b0;
+    for (int p = 0; p < `OJV_PIECES; p++) begin
+      logic [`OJV_PC_W-1:0] pc = pcs[p*`OJV_PC_W+:`OJV_PC_W];
+      if (pc[`OJV_PC_VALID]) begin
+        if (seen_unused) return 1'b0;
+        if (int'(pc[`OJV_PC_OFF]) + int'(pc[`OJV_PC_LEN]) >= VLENB) return 1'b0;
+        if (int'(pc[`OJV_PC_RBY]) + int'(pc[`OJV_PC_LEN]) >= VLENB) return 1'b0;
+      end else begin
+        if (pc != '0) return 1'b0;
+        seen_unused = 1'b1;
+      end
+    end
+    return 1'b1;
+  endfunction
+
   function automatic int wcount_total();
     int n = 0;
     for (int e = 0; e < NUM_OPS; e++) n += int'(wcount[e*WCNT_W+:WCNT_W]);
@@ -174,8 +208,18 @@ module ojv_st_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     sl_valid && !sl_ready
     |=> sl_valid && $stable(
-      {sl_end, sl_ent, sl_line, sl_bmask, sl_rel, sl_rot}
+      {sl_end, sl_ent, sl_line, sl_bmask, sl_rel, sl_rot, sl_list, sl_ord, sl_pieces}
   ));
+
+  // List lines: the strobes are the pieces' bytes, valid pieces come first
+  a_sl_list_bmask :
+  assert property (@(posedge clk) disable iff (!rst_n) sl_valid && sl_list |-> pieces_bytes(
+      sl_pieces
+  ) == sl_bmask && pieces_well_formed(
+      sl_pieces
+  ));
+  a_sl_ord_list :
+  assert property (@(posedge clk) disable iff (!rst_n) sl_valid && sl_ord |-> sl_list);
 
   // AXI fields and reset
   a_aw_fields :
@@ -239,6 +283,8 @@ module ojv_st_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) tracker_disjoint());
   a_tracker_count :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(trk_valid) == wcount_total());
+  a_ord_one_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(trk_valid & trk_ord) <= 1);
   a_idle :
   assert property (@(posedge clk) disable iff (!rst_n) idle |-> trk_valid == '0);
 
@@ -266,6 +312,10 @@ module ojv_st_chk #(
   cover property (@(posedge clk) disable iff (!rst_n) kill_valid && pa_st_req_valid);
   c_kill_mask_in_flight :
   cover property (@(posedge clk) disable iff (!rst_n) kill_valid && pq_count != 3'd0);
+  c_ord_held :
+  cover property (@(posedge clk) disable iff (!rst_n) ord_held);
+  c_list_multi_slot :
+  cover property (@(posedge clk) disable iff (!rst_n) list_issue && $countones(list_rels) > 1);
   c_end_item :
   cover property (@(posedge clk) disable iff (!rst_n) sl_valid && sl_ready && sl_end && sl_bmask == '0);
 
@@ -308,6 +358,9 @@ bind ojv_st ojv_st_chk #(
     .sl_bmask         (sl_bmask),
     .sl_rel           (sl_rel),
     .sl_rot           (sl_rot),
+    .sl_list          (sl_list),
+    .sl_ord           (sl_ord),
+    .sl_pieces        (sl_pieces),
     .m_axi_awvalid    (m_axi_awvalid),
     .m_axi_awready    (m_axi_awready),
     .m_axi_awid       (m_axi_awid),
@@ -342,5 +395,9 @@ bind ojv_st ojv_st_chk #(
     .trk_line         (u_wtrk.trk_line_reg),
     .trk_strb         (u_wtrk.trk_strb_reg),
     .wcount           (u_wtrk.wcount_reg),
-    .line_held        (u_wtrk.q_valid & u_wtrk.q_is_line & u_wtrk.conflict)
+    .line_held        (u_wtrk.q_valid & u_wtrk.q_is_line & u_wtrk.conflict),
+    .trk_ord          (u_wtrk.trk_ord_reg),
+    .ord_held         (u_wtrk.q_valid & u_wtrk.q_is_line & u_wtrk.q_ord & u_wtrk.ord_busy),
+    .list_rels        (u_asm.in_rels_reg),
+    .list_issue       (u_asm.issue & u_asm.in_list_reg)
 );

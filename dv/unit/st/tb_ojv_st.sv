@@ -13,7 +13,7 @@ module tb_ojv_st;
   localparam PA_W = 48;
   localparam AXI_ID_W = 6;
   localparam LINE_W = PA_W - 6;
-  localparam MAX_IMG = 4;
+  localparam MAX_IMG = 9;
 
   // Entry states of the ord model
   localparam S_FREE = 0;
@@ -62,6 +62,9 @@ module tb_ojv_st;
   reg  [      VLENB-1:0] sl_bmask;
   reg  [            3:0] sl_rel;
   reg  [            5:0] sl_rot;
+  reg                    sl_list;
+  reg                    sl_ord;
+  reg  [ `OJV_PCS_W-1:0] sl_pieces;
   wire                   m_axi_awvalid;
   reg                    m_axi_awready;
   wire [   AXI_ID_W-1:0] m_axi_awid;
@@ -130,6 +133,9 @@ module tb_ojv_st;
       .sl_bmask       (sl_bmask),
       .sl_rel         (sl_rel),
       .sl_rot         (sl_rot),
+      .sl_list        (sl_list),
+      .sl_ord         (sl_ord),
+      .sl_pieces      (sl_pieces),
       .m_axi_awvalid  (m_axi_awvalid),
       .m_axi_awready  (m_axi_awready),
       .m_axi_awid     (m_axi_awid),
@@ -193,6 +199,13 @@ module tb_ojv_st;
   logic [6:0] st_vs2[NUM_OPS];
   logic [VLEN-1:0] st_data[NUM_OPS][8];
   logic [VLEN-1:0] st_img[NUM_OPS][MAX_IMG];
+  bit st_list[NUM_OPS];
+  int st_lkind[NUM_OPS];
+  int st_nf[NUM_OPS];
+  int st_demul[NUM_OPS];
+  int st_ieew[NUM_OPS];
+  int st_iregs[NUM_OPS];
+  logic [63:0] st_stride[NUM_OPS];
   int st_lines_left[NUM_OPS];
   int st_wr_inflight[NUM_OPS];
   int seq_next = 0;
@@ -208,12 +221,16 @@ module tb_ojv_st;
   logic [3:0] item_rel[$];
   logic [5:0] item_rot[$];
   bit item_end[$];
+  bit item_list[$];
+  bit item_ord[$];
+  logic [`OJV_PCS_W-1:0] item_pieces[$];
 
   // Expected writes, in order
   logic [LINE_W-1:0] exp_line[$];
   logic [VLENB-1:0] exp_strb[$];
   logic [VLEN-1:0] exp_data[$];
   int exp_ent[$];
+  bit exp_ord[$];
 
   // AXI slave model
   int aw_id_q[$];
@@ -226,6 +243,7 @@ module tb_ojv_st;
   int fly_ent[NUM_WIDS];
   bit fly_paired[NUM_WIDS];
   int fly_due[NUM_WIDS];
+  bit fly_ord[NUM_WIDS];
   int b_lat_min = 1;
   int b_lat_max = 30;
   int ready_pct = 70;
@@ -236,6 +254,19 @@ module tb_ojv_st;
   int holds_seen = 0;
   int held_cycles = 0;
   int capt_kills = 0;
+
+  // List traffic and what it exercised
+  int list_pct = 0;
+  int ord_b_max = 0;
+  int list_lines = 0;
+  int multi_slot_lines = 0;
+  int dup_byte_lines = 0;
+  int split_elems = 0;
+  int ord_writes = 0;
+  int ord_held_cycles = 0;
+  int list_kills = 0;
+  int list_stores = 0;
+  int max_nimg = 0;
 
   // Image read checks
   logic [VLEN-1:0] ir_exp[$];
@@ -266,12 +297,91 @@ module tb_ojv_st;
     return -1;
   endfunction
 
+  // Register captured as image j of a store
+  function automatic logic [6:0] img_reg(int e, int j);
+    if (!st_vm[e] && j == 0) return st_vmask[e];
+    return st_vs2[e] + 7'(st_vm[e] ? j : j - 1);
+  endfunction
+
+  // New list store: strided, indexed, segment, or free-form pieces
+  task automatic make_list_store(input int e);
+    int vlmax;
+    int ibytes;
+    int dup_set[8];
+    logic [63:0] v;
+    st_list[e]  = 1'b1;
+    st_lkind[e] = (gen_mode == 4) ? 2 : $urandom_range(0, 4);
+    st_eew[e]   = $urandom_range(0, 3);
+    st_demul[e] = $urandom_range(0, 3);
+    st_nf[e]    = (st_lkind[e] == 3) ? 1 : 0;
+    if (st_lkind[e] == 3 && st_demul[e] == 3) st_demul[e] = 2;
+    if ($urandom_range(0, 1) == 0 || st_lkind[e] == 3)
+      st_nf[e] = $urandom_range(st_nf[e], (8 >> st_demul[e]) - 1);
+    st_nregs[e] = (st_nf[e] + 1) << st_demul[e];
+    vlmax = (64 << st_demul[e]) >> st_eew[e];
+    st_evl[e] = $urandom_range(1, vlmax);
+    st_vstart[e] = 0;
+    if ($urandom_range(0, 3) == 0) st_vstart[e] = $urandom_range(0, st_evl[e] - 1);
+    st_vm[e] = $urandom_range(0, 1);
+    st_ieew[e] = 0;
+    st_iregs[e] = 0;
+    if (st_lkind[e] == 1 || st_lkind[e] == 2) begin
+      st_ieew[e] = $urandom_range(0, 3);
+      ibytes = st_evl[e] << st_ieew[e];
+      st_iregs[e] = 1;
+      while (st_iregs[e] * 64 < ibytes) st_iregs[e] *= 2;
+      if (st_iregs[e] > 8) begin
+        st_iregs[e] = 8;
+        st_evl[e]   = 512 >> st_ieew[e];
+        if (st_vstart[e] >= st_evl[e]) st_vstart[e] = 0;
+      end
+    end
+    st_nimg[e] = (st_vm[e] ? 0 : 1) + st_iregs[e];
+    st_vd[e] = 7'($urandom_range(0, 127 / st_nregs[e]) * st_nregs[e]);
+    st_vmask[e] = 7'($urandom_range(0, 127));
+    st_vs2[e] = 7'($urandom_range(0, 128 - 8));
+    st_base[e] = 64'h0000_4000_0000 + 64'($urandom_range(0, 4095));
+    case ($urandom_range(
+        0, 3
+    ))
+      0: st_stride[e] = 64'(1 << st_eew[e]) * 64'(st_nf[e] + 1);
+      1: st_stride[e] = 64'd0;
+      2: st_stride[e] = -64'($urandom_range(1, 150));
+      default: st_stride[e] = 64'($urandom_range(1, 150));
+    endcase
+
+    // Index registers: a few distinct offsets, so lines and bytes repeat
+    if (st_iregs[e] > 0) begin
+      for (int j = 0; j < 8; j++) dup_set[j] = $urandom_range(0, 191);
+      for (int r = 0; r < st_iregs[e]; r++) begin
+        if (!reg_in_capture(st_vs2[e] + 7'(r))) begin
+          for (int k = 0; k < (64 >> st_ieew[e]); k++) begin
+            v = 64'(dup_set[$urandom_range(0, 7)]);
+            for (int b = 0; b < (1 << st_ieew[e]); b++)
+            vrf[st_vs2[e]+7'(r)][(k*(1<<st_ieew[e])+b)*8+:8] = v[b*8+:8];
+          end
+        end
+      end
+    end
+
+    st_split[e] = st_evl[e];
+    for (int r = 0; r < 8; r++) st_data[e][r] = (r < st_nregs[e]) ? vrf[st_vd[e]+7'(r)] : '0;
+    for (int j = 0; j < MAX_IMG; j++) st_img[e][j] = (j < st_nimg[e]) ? vrf[img_reg(e, j)] : '0;
+  endtask
+
   // New store: pick fields and snapshot its operands
   task automatic make_store(input int e);
     int kind;
     int vlmax;
     logic [63:0] start_a;
     logic [63:0] end_a;
+    st_list[e] = 1'b0;
+    st_nf[e] = 0;
+    st_iregs[e] = 0;
+    if (gen_mode >= 3 && $urandom_range(0, 99) < list_pct) begin
+      make_list_store(e);
+      return;
+    end
     kind = $urandom_range(0, 9);
     st_vm[e] = 1'b1;
     st_vstart[e] = 0;
@@ -301,6 +411,7 @@ module tb_ojv_st;
     st_vd[e] = 7'($urandom_range(0, 127 / st_nregs[e]) * st_nregs[e]);
     st_vmask[e] = 7'($urandom_range(0, 127));
     st_vs2[e] = 7'($urandom_range(0, 125));
+    if (gen_mode >= 3 && !st_vm[e] && $urandom_range(0, 3) == 0) st_nimg[e] = 9;
 
     // Base: near page ends now and then, a small window in the overlap phase
     if (gen_mode == 1) begin
@@ -322,12 +433,7 @@ module tb_ojv_st;
     end
 
     for (int r = 0; r < 8; r++) st_data[e][r] = (r < st_nregs[e]) ? vrf[st_vd[e]+7'(r)] : '0;
-    for (int j = 0; j < MAX_IMG; j++) begin
-      if (j >= st_nimg[e]) st_img[e][j] = '0;
-      else if (!st_vm[e] && j == 0) st_img[e][j] = vrf[st_vmask[e]];
-      else if (!st_vm[e]) st_img[e][j] = vrf[st_vs2[e]+7'(j-1)];
-      else st_img[e][j] = vrf[st_vs2[e]+7'(j)];
-    end
+    for (int j = 0; j < MAX_IMG; j++) st_img[e][j] = (j < st_nimg[e]) ? vrf[img_reg(e, j)] : '0;
   endtask
 
   // Line items of a perform pass, as the AGU and xlat would send them
@@ -346,6 +452,9 @@ module tb_ojv_st;
     item_rel.delete();
     item_rot.delete();
     item_end.delete();
+    item_list.delete();
+    item_ord.delete();
+    item_pieces.delete();
     start_a = st_base[e] + 64'(st_vstart[e] << st_eew[e]);
     end_a = st_base[e] + 64'(st_evl[e] << st_eew[e]);
     last_is_line = 1'b0;
@@ -370,6 +479,9 @@ module tb_ojv_st;
         item_rel.push_back(4'((la - (st_base[e] & ~64'h3F)) >> 6));
         item_rot.push_back(st_base[e][5:0]);
         item_end.push_back(1'b0);
+        item_list.push_back(1'b0);
+        item_ord.push_back(1'b0);
+        item_pieces.push_back('0);
       end
     end
     if (last_is_line && $urandom_range(0, 1) == 0) begin
@@ -380,8 +492,186 @@ module tb_ojv_st;
       item_rel.push_back('0);
       item_rot.push_back('0);
       item_end.push_back(1'b1);
+      item_list.push_back(1'b0);
+      item_ord.push_back(1'b0);
+      item_pieces.push_back('0);
     end
     st_lines_left[e] = 0;
+  endtask
+
+  // Open list line of the run coalescer
+  logic [LINE_W-1:0] run_line;
+  logic [`OJV_PCS_W-1:0] run_pieces;
+  int run_count;
+
+  function automatic logic [VLENB-1:0] pieces_bmask(logic [`OJV_PCS_W-1:0] pcs);
+    logic [VLENB-1:0] m;
+    logic [`OJV_PC_W-1:0] pc;
+    m = '0;
+    for (int p = 0; p < `OJV_PIECES; p++) begin
+      pc = pcs[p*`OJV_PC_W+:`OJV_PC_W];
+      if (pc[`OJV_PC_VALID])
+        for (int b = 0; b <= int'(pc[`OJV_PC_LEN]); b++) m[int'(pc[`OJV_PC_OFF])+b] = 1'b1;
+    end
+    return m;
+  endfunction
+
+  task automatic run_close(input int e);
+    if (run_count > 0) begin
+      item_line.push_back(run_line);
+      item_bmask.push_back(pieces_bmask(run_pieces));
+      item_rel.push_back(4'($urandom()));
+      item_rot.push_back(6'($urandom()));
+      item_end.push_back(1'b0);
+      item_list.push_back(1'b1);
+      item_ord.push_back(st_lkind[e] == 2);
+      item_pieces.push_back(run_pieces);
+    end
+    run_count  = 0;
+    run_pieces = '0;
+  endtask
+
+  task automatic run_add(input int e, input logic [LINE_W-1:0] line, input int off, input int len,
+                         input int rel, input int rby, input int elem);
+    logic [`OJV_PC_W-1:0] pc;
+    if (run_count > 0 && (line != run_line || run_count == `OJV_PIECES)) run_close(e);
+    run_line = line;
+    pc = '0;
+    pc[`OJV_PC_VALID] = 1'b1;
+    pc[`OJV_PC_OFF] = 6'(off);
+    pc[`OJV_PC_LEN] = 3'(len - 1);
+    pc[`OJV_PC_REL] = 3'(rel);
+    pc[`OJV_PC_RBY] = 6'(rby);
+    pc[`OJV_PC_ELEM] = 10'(elem);
+    run_pieces[run_count*`OJV_PC_W+:`OJV_PC_W] = pc;
+    run_count++;
+  endtask
+
+  // Line items of a list store's perform pass: field elements in walk order,
+  // split at line ends, joined into runs of one line and at most 8 pieces
+  task automatic make_list_items(input int e);
+    int limit;
+    int rel;
+    int rby;
+    int bytes;
+    int img;
+    int ioff;
+    int first;
+    int n;
+    int np;
+    logic [63:0] idx;
+    logic [63:0] a;
+    logic [63:0] a2;
+    item_line.delete();
+    item_bmask.delete();
+    item_rel.delete();
+    item_rot.delete();
+    item_end.delete();
+    item_list.delete();
+    item_ord.delete();
+    item_pieces.delete();
+    run_count = 0;
+    run_pieces = '0;
+    limit = st_evl[e];
+    if ($urandom_range(0, 4) == 0) limit = $urandom_range(st_vstart[e], st_evl[e]);
+    bytes = 1 << st_eew[e];
+    if (st_lkind[e] == 4) begin
+      // Free-form pieces: any register, overlapping bytes, any order
+      n = $urandom_range(1, 12);
+      for (int l = 0; l < n; l++) begin
+        a  = st_base[e] + 64'($urandom_range(0, 3) * 64);
+        np = $urandom_range(1, 8);
+        for (int p = 0; p < np; p++) begin
+          bytes = $urandom_range(1, 8);
+          ioff  = $urandom_range(0, 64 - bytes);
+          run_add(e, a[PA_W-1:6], ioff, bytes, $urandom_range(0, st_nregs[e] - 1), $urandom_range(
+                  0, 64 - bytes), l);
+        end
+        run_close(e);
+      end
+    end else begin
+      for (int i = st_vstart[e]; i < limit; i++) begin
+        if (!st_vm[e] && !st_img[e][0][i]) continue;
+        idx = '0;
+        if (st_iregs[e] > 0) begin
+          img  = (st_vm[e] ? 0 : 1) + ((i << st_ieew[e]) >> 6);
+          ioff = (i << st_ieew[e]) & 63;
+          for (int b = 0; b < (1 << st_ieew[e]); b++) idx[b*8+:8] = st_img[e][img][(ioff+b)*8+:8];
+        end
+        for (int f = 0; f <= st_nf[e]; f++) begin
+          case (st_lkind[e])
+            0: a = st_base[e] + 64'(i) * st_stride[e] + 64'(f << st_eew[e]);
+            3: a = st_base[e] + (64'(i * (st_nf[e] + 1) + f) << st_eew[e]);
+            default: a = st_base[e] + idx + 64'(f << st_eew[e]);
+          endcase
+          rel   = (f << st_demul[e]) + ((i << st_eew[e]) >> 6);
+          rby   = (i << st_eew[e]) & 63;
+          first = 64 - int'(a[5:0]);
+          if (first >= bytes) begin
+            run_add(e, a[PA_W-1:6], int'(a[5:0]), bytes, rel, rby, i);
+          end else begin
+            a2 = a + 64'(first);
+            run_add(e, a[PA_W-1:6], int'(a[5:0]), first, rel, rby, i);
+            run_add(e, a2[PA_W-1:6], 0, bytes - first, rel, rby + first, i);
+            split_elems++;
+          end
+        end
+      end
+      run_close(e);
+    end
+    if (item_line.size() > 0 && $urandom_range(0, 1) == 0) begin
+      item_end[item_end.size()-1] = 1'b1;
+    end else begin
+      item_line.push_back('0);
+      item_bmask.push_back('0);
+      item_rel.push_back('0);
+      item_rot.push_back('0);
+      item_end.push_back(1'b1);
+      item_list.push_back($urandom_range(0, 1));
+      item_ord.push_back(1'b0);
+      item_pieces.push_back('0);
+    end
+    st_lines_left[e] = 0;
+  endtask
+
+  // Expected list line: pieces applied in order, so a later piece wins
+  function automatic logic [VLEN-1:0] list_line_data(int e, logic [`OJV_PCS_W-1:0] pcs);
+    logic [VLEN-1:0] v;
+    logic [`OJV_PC_W-1:0] pc;
+    v = '0;
+    for (int p = 0; p < `OJV_PIECES; p++) begin
+      pc = pcs[p*`OJV_PC_W+:`OJV_PC_W];
+      if (pc[`OJV_PC_VALID]) begin
+        for (int b = 0; b <= int'(pc[`OJV_PC_LEN]); b++)
+        v[(int'(pc[`OJV_PC_OFF])+b)*8+:8] =
+              st_data[e][pc[`OJV_PC_REL]][(int'(pc[`OJV_PC_RBY])+b)*8+:8];
+      end
+    end
+    return v;
+  endfunction
+
+  // What a list line exercises: several registers, bytes written twice
+  task automatic note_list_line(logic [`OJV_PCS_W-1:0] pcs);
+    bit [7:0] rels;
+    bit [VLENB-1:0] seen;
+    bit dup;
+    logic [`OJV_PC_W-1:0] pc;
+    rels = '0;
+    seen = '0;
+    dup  = 1'b0;
+    for (int p = 0; p < `OJV_PIECES; p++) begin
+      pc = pcs[p*`OJV_PC_W+:`OJV_PC_W];
+      if (pc[`OJV_PC_VALID]) begin
+        rels[pc[`OJV_PC_REL]] = 1'b1;
+        for (int b = 0; b <= int'(pc[`OJV_PC_LEN]); b++) begin
+          if (seen[int'(pc[`OJV_PC_OFF])+b]) dup = 1'b1;
+          seen[int'(pc[`OJV_PC_OFF])+b] = 1'b1;
+        end
+      end
+    end
+    list_lines++;
+    if ($countones(rels) > 1) multi_slot_lines++;
+    if (dup) dup_byte_lines++;
   endtask
 
   function automatic logic [VLEN-1:0] line_data(int e, logic [LINE_W-1:0] line);
@@ -407,9 +697,7 @@ module tb_ojv_st;
     for (int e = 0; e < NUM_OPS; e++) begin
       if (st_state[e] == S_CAPT) begin
         if (int'(r) >= int'(st_vd[e]) && int'(r) < int'(st_vd[e]) + st_nregs[e]) return 1'b1;
-        if (st_nimg[e] > 0 && (r == st_vmask[e] ||
-            (int'(r) >= int'(st_vs2[e]) && int'(r) < int'(st_vs2[e]) + MAX_IMG)))
-          return 1'b1;
+        for (int j = 0; j < st_nimg[e]; j++) if (r == img_reg(e, j)) return 1'b1;
       end
     end
     return 1'b0;
@@ -463,6 +751,15 @@ module tb_ojv_st;
           st_alloc_rec[`OJV_OP_NREGS] = 4'(st_nregs[free_e]);
           st_alloc_rec[`OJV_OP_NIMG] = 4'(st_nimg[free_e]);
           st_alloc_rec[`OJV_OP_STORE] = 1'b1;
+          if (st_list[free_e]) begin
+            st_alloc_rec[`OJV_OP_MOP] = (st_lkind[free_e] == 1) ? `OJV_MOP_IDXU :
+                (st_lkind[free_e] == 2) ? `OJV_MOP_IDXO :
+                (st_lkind[free_e] == 3) ? `OJV_MOP_UNIT : `OJV_MOP_STRIDE;
+            st_alloc_rec[`OJV_OP_NF] = 3'(st_nf[free_e]);
+            st_alloc_rec[`OJV_OP_DEMUL] = 2'(st_demul[free_e]);
+            st_alloc_rec[`OJV_OP_IEEW] = 2'(st_ieew[free_e]);
+            st_alloc_rec[`OJV_OP_STRIDE] = st_stride[free_e];
+          end
           st_alloc_split = 10'(st_split[free_e]);
         end
       end
@@ -488,7 +785,8 @@ module tb_ojv_st;
     if (cur_ent < 0 && perf_q.size() > 0) begin
       cur_ent = perf_q.pop_front();
       st_state[cur_ent] = S_PERF;
-      make_items(cur_ent);
+      if (st_list[cur_ent]) make_list_items(cur_ent);
+      else make_items(cur_ent);
     end
     if (cur_ent >= 0 && item_line.size() > 0 && (sl_hold || $urandom_range(0, 99) < sl_pct)) begin
       sl_valid = 1'b1;
@@ -498,6 +796,9 @@ module tb_ojv_st;
       sl_bmask = item_bmask[0];
       sl_rel   = item_rel[0];
       sl_rot   = item_rot[0];
+      sl_list   = item_list[0];
+      sl_ord    = item_ord[0];
+      sl_pieces = item_pieces[0];
     end else begin
       sl_end   = $urandom();
       sl_ent   = $urandom();
@@ -505,6 +806,9 @@ module tb_ojv_st;
       sl_bmask = {$urandom(), $urandom()};
       sl_rel   = $urandom();
       sl_rot   = $urandom();
+      sl_list   = $urandom();
+      sl_ord    = $urandom();
+      sl_pieces = {8{$urandom()}};
     end
 
     // VRF ports
@@ -588,6 +892,7 @@ module tb_ojv_st;
       for (int k = 0; k < NUM_OPS; k++) begin
         if (kill_ent[k]) begin
           if (st_state[k] == S_CAPT) capt_kills++;
+          if (st_list[k]) list_kills++;
           st_state[k] = S_FREE;
           stores_killed++;
         end
@@ -614,6 +919,8 @@ module tb_ojv_st;
       st_wr_inflight[st_alloc_ent] = 0;
       stores_made++;
       gen_count--;
+      if (st_list[st_alloc_ent]) list_stores++;
+      if (st_nimg[st_alloc_ent] > max_nimg) max_nimg = st_nimg[st_alloc_ent];
     end
 
     // Commit the oldest captured store now and then
@@ -633,10 +940,19 @@ module tb_ojv_st;
       if (sl_bmask != '0) begin
         exp_line.push_back(sl_line);
         exp_strb.push_back(sl_bmask);
-        exp_data.push_back(line_data(cur_ent, sl_line));
+        if (sl_list) begin
+          exp_data.push_back(list_line_data(cur_ent, sl_pieces));
+          note_list_line(sl_pieces);
+        end else begin
+          exp_data.push_back(line_data(cur_ent, sl_line));
+        end
         exp_ent.push_back(cur_ent);
+        exp_ord.push_back(sl_ord);
         st_lines_left[cur_ent]++;
       end
+      void'(item_list.pop_front());
+      void'(item_ord.pop_front());
+      void'(item_pieces.pop_front());
       void'(item_line.pop_front());
       void'(item_bmask.pop_front());
       void'(item_rel.pop_front());
@@ -673,6 +989,13 @@ module tb_ojv_st;
           check((fly_strb[i] & s) == '0, $sformatf("write %0d overlaps write %0d in flight", id, i
                 ));
         end
+      end
+      fly_ord[id] = (aw_id_q.size() < exp_ord.size()) && exp_ord[aw_id_q.size()];
+      if (fly_ord[id]) begin
+        ord_writes++;
+        for (int i = 0; i < NUM_WIDS; i++)
+        check(!(fly_valid[i] && fly_ord[i]), $sformatf(
+              "ordered write %0d sent before ordered write %0d had its B", id, i));
       end
       fly_valid[id]  = 1'b1;
       fly_line[id]   = m_axi_awaddr[PA_W-1:6];
@@ -726,9 +1049,11 @@ module tb_ojv_st;
         void'(exp_strb.pop_front());
         void'(exp_data.pop_front());
         void'(exp_ent.pop_front());
+        void'(exp_ord.pop_front());
       end
       fly_paired[id] = 1'b1;
       fly_due[id] = cycle + $urandom_range(b_lat_min, b_lat_max);
+      if (fly_ord[id] && ord_b_max > 0) fly_due[id] = cycle + $urandom_range(b_lat_min, ord_b_max);
       void'(aw_addr_q.pop_front());
       void'(w_data_q.pop_front());
       void'(w_strb_q.pop_front());
@@ -736,6 +1061,8 @@ module tb_ojv_st;
 
     // Lines held back by a write in flight (a coverage count only)
     if (dut.u_wtrk.q_valid && dut.u_wtrk.q_is_line && dut.u_wtrk.conflict) held_cycles++;
+    if (dut.u_wtrk.q_valid && dut.u_wtrk.q_is_line && dut.u_wtrk.q_ord && dut.u_wtrk.ord_busy)
+      ord_held_cycles++;
 
     // Vector issue may reuse registers once no capture needs them
     if (reuse) begin
@@ -832,6 +1159,34 @@ module tb_ojv_st;
     $display("overlap: %0d writes, %0d same-line meetings, %0d cycles held", writes_seen,
              holds_seen, held_cycles);
     check(held_cycles > 100, "overlap holds were exercised");
+
+    // List stores mixed with contiguous ones, with kills, backpressure and errors
+    gen_mode = 3;
+    kill_pct = 2;
+    list_pct = 60;
+    run_batch(300, 80000);
+    $display(
+        "list: %0d list stores, %0d list lines, %0d from several registers, %0d with bytes written twice, %0d split elements, %0d list stores killed, up to %0d images",
+        list_stores, list_lines, multi_slot_lines, dup_byte_lines, split_elems, list_kills,
+        max_nimg);
+
+    // Ordered indexed stores with slow B responses
+    gen_mode  = 4;
+    kill_pct  = 1;
+    list_pct  = 100;
+    ord_b_max = 60;
+    run_batch(60, 80000);
+    ord_b_max = 0;
+    $display("ordered: %0d ordered writes, %0d cycles an ordered line waited for a B", ord_writes,
+             ord_held_cycles);
+    check(list_lines > 500, "list lines were assembled");
+    check(multi_slot_lines > 100, "list lines from several registers");
+    check(dup_byte_lines > 50, "list lines with bytes written twice");
+    check(split_elems > 50, "split elements");
+    check(list_kills > 5, "kills of list stores before commit");
+    check(max_nimg == MAX_IMG, "a store with nine images");
+    check(ord_writes > 100, "ordered writes");
+    check(ord_held_cycles > 200, "ordered lines waited for an earlier B");
 
     // LMUL-8 vse64 streams, aligned then misaligned, memory without backpressure
     gen_mode = 2;
