@@ -163,7 +163,7 @@ A list store is admitted with its data slots (``NREGS``), its operand images (``
 
 *Perform pass.* After commit, ``ord`` names the perform pass with ``nxt_limit`` the trap element (else ``EVL``). The engine walks the images again and sends line items without ``lq_check``. Its line items are a prefix of the check pass's items in the same order, because items leave the coalescer in order of their lowest element and the limit removes only elements at and above the fault. ``xlat`` takes each item's physical page from the page list without translating, advancing to the next entry whenever the virtual page changes, exactly as the check pass wrote them. The page list is a circular RAM of 1,024 entries; reservations are made in admission order, freed in the same order when the perform pass's last item leaves ``xlat``, and a kill returns the reservations of the killed stores, which are always the youngest.
 
-*Assembly.* ``st`` builds each list line from its pieces: piece bytes come from data slot ``REL`` of the store at register bytes ``RBY`` onward and go to line bytes ``OFF`` onward, in piece order so that a later piece overwrites an earlier one on a common byte, and ``sl_bmask`` gives ``WSTRB``. A line that needs several slots reads them one per cycle. A list store frees its slots and images when its perform pass ends, or when it is killed.
+*Assembly.* ``st`` builds each list line from its pieces: piece bytes come from data slot ``REL`` of the store at register bytes ``RBY`` onward and go to line bytes ``OFF`` onward, in piece order so that a later piece overwrites an earlier one on a common byte, and ``sl_bmask`` gives ``WSTRB``. A line that needs several slots reads them one per cycle: it takes one cycle per distinct ``REL`` among its valid pieces, read in ascending ``REL`` order, and an end item takes one cycle. With room in the line queue, a line whose eight pieces come from four registers therefore holds ``sl_ready`` low for the three cycles after it is accepted. A list store frees its slots and images when its perform pass ends, or when it is killed.
 
 Destination restore of indexed loads
 ------------------------------------
