@@ -76,7 +76,7 @@ Tests
 
 Seeds 101 to 130 of ``random``, ``random_faults``, ``random_kills`` and ``reset_traffic`` were run once outside CI, and all 120 runs passed.
 
-Unit testbenches: ``dv/unit/agu`` (line walk, fills, active bytes, abort, kill, back-to-back throughput), ``dv/unit/rtrk`` (ID lifecycle under out-of-order beats, kills and ARREADY backpressure, including a kill in the cycle of the last beat), ``dv/unit/st`` (capture, assembly, strobes, the overlap hold, kills during capture, store throughput).
+Unit testbenches: ``dv/unit/agu`` (line walk, fills, active bytes, abort, kill, back-to-back throughput), ``dv/unit/rtrk`` (ID lifecycle under out-of-order beats, kills and ARREADY backpressure, including a kill in the cycle of the last beat), ``dv/unit/st`` (capture of up to nine images, assembly, strobes, the overlap hold, kills during capture, store throughput, and list stores: lines whose pieces come from several registers, bytes written by two pieces where the later must win, split elements, and ordered writes with slow B responses that the next ordered AW must wait for).
 
 Planned
 -------
