@@ -255,6 +255,8 @@ module tb_ojv_st;
   int held_cycles = 0;
   int capt_kills = 0;
 
+  int tb_seed;
+
   // List traffic and what it exercised
   int list_pct = 0;
   int ord_b_max = 0;
@@ -337,7 +339,7 @@ module tb_ojv_st;
       end
     end
     st_nimg[e] = (st_vm[e] ? 0 : 1) + st_iregs[e];
-    st_vd[e] = 7'($urandom_range(0, 127 / st_nregs[e]) * st_nregs[e]);
+    st_vd[e] = 7'($urandom_range(0, (128 - st_nregs[e]) >> st_demul[e]) << st_demul[e]);
     st_vmask[e] = 7'($urandom_range(0, 127));
     st_vs2[e] = 7'($urandom_range(0, 128 - 8));
     st_base[e] = 64'h0000_4000_0000 + 64'($urandom_range(0, 4095));
@@ -1120,7 +1122,9 @@ module tb_ojv_st;
   endtask
 
   initial begin
-    void'($urandom(32'h5eed_0057));
+    // Stimulus seed; +tbseed=N picks another
+    if (!$value$plusargs("tbseed=%d", tb_seed)) tb_seed = 32'h5eed_0057;
+    void'($urandom(tb_seed));
     for (int r = 0; r < 128; r++) vrf[r] = {16{$urandom()}};
     for (int e = 0; e < NUM_OPS; e++) st_state[e] = S_FREE;
     for (int i = 0; i < NUM_WIDS; i++) fly_valid[i] = 1'b0;
