@@ -277,6 +277,8 @@ module ojv_st_asm #(
     read_lo = in_need_lo_reg & ~in_phase_reg & ~carry_hit;
     room = ({{(QCNT_W - 1) {1'b0}}, rd_valid_reg & rd_last_reg} +
             {{(QCNT_W - 1) {1'b0}}, sh_valid_reg} + q_count) < Q_DEPTH[QCNT_W-1:0];
+
+    // Register 8 of a group is only ever the low half of a line, so bit 3 drops out
     rel_hi = in_rel_reg[RSEL_W-1:0];
     rel_lo = in_rel_reg[RSEL_W-1:0] - 1'b1;
     issue = 1'b0;
