@@ -33,7 +33,8 @@ package ojv_ref_pkg;
   int unsigned seed = 1;
   bit failed = 0;
 
-  // Strided, indexed and segment ops are not built in this release
+  // Strided, indexed and segment ops are not built in this release. Tests of
+  // those kinds clear this and expect what the specification gives.
   bit only_built_kinds = 1;
 
   function automatic void fail(string msg);
@@ -59,10 +60,14 @@ package ojv_ref_pkg;
 
   pte_t page_table[longint unsigned];
 
+  // One byte a committed store still owes AXI. A store whose elements write one
+  // byte several times owes every value in element order; writes may skip the
+  // earlier ones (merged in one line) but never the last.
   typedef struct {
     byte unsigned value;
     longint unsigned committed_at;
     int seq;
+    bit last;
   } pend_t;
 
   // Micro-op as the core dispatches it
@@ -125,6 +130,10 @@ package ojv_ref_pkg;
 
   // Lines whose read beat the AXI model holds past the read watchdog limit
   int rd_timeout[longint unsigned];
+
+  // Lines whose read beat the AXI model holds for the given number of cycles,
+  // below the read watchdog limit
+  int rd_hold[longint unsigned];
 
   // Lines whose B response the AXI model holds for the given number of cycles
   int wr_hold[longint unsigned];
@@ -305,6 +314,17 @@ package ojv_ref_pkg;
       return d;
     endfunction
 
+    // Decode of the specification, whatever this release performs; the core
+    // model keeps the register contract by it
+    static function dec_t decode_spec(op_t op);
+      dec_t d;
+      bit keep = only_built_kinds;
+      only_built_kinds = 0;
+      d = decode(op);
+      only_built_kinds = keep;
+      return d;
+    endfunction
+
     // Element addresses
     static function longint unsigned index_value(dec_t d, vreg_t idx[8], input int i);
       longint unsigned value = 0;
@@ -393,8 +413,11 @@ package ojv_ref_pkg;
     static function string op_str(op_t op);
       string kind;
       dec_t  d = decode(op);
-      if (op.mop == 2) kind = "strided";
-      else if (op.mop != 0) kind = "indexed";
+      if (op.mop == 2) kind = $sformatf("strided stride=%0d", longint'(op.stride));
+      else if (op.mop == 1) kind = $sformatf("indexed-unordered ieew=%0d vs2=%0d(p%0d)",
+                                             width_bytes(op.width) * 8, op.avs2, op.vs2);
+      else if (op.mop == 3) kind = $sformatf("indexed-ordered ieew=%0d vs2=%0d(p%0d)",
+                                             width_bytes(op.width) * 8, op.avs2, op.vs2);
       else if (op.umop == UMOP_WHOLE) kind = $sformatf("whole nf+1=%0d", op.nf + 1);
       else if (op.umop == UMOP_MASK) kind = "mask";
       else if (op.umop == UMOP_FOF) kind = "fof";
@@ -429,11 +452,14 @@ package ojv_ref_pkg;
       int e = d.evl;
       bit faulted = 0;
       bit trimmed = 0;
+      bit restored = 0;
       for (int r = 0; r < 8; r++) newv[r] = old[r];
       if (!d.legal || d.noop) return "";
       if (c.trap) begin
         e = c.vstart;
         faulted = 1;
+        // A trapping indexed load puts the old group back from the element on
+        restored = d.indexed && !op.raw;
       end else if (c.vl_valid) begin
         e = c.vl;
         faulted = 1;
@@ -469,6 +495,8 @@ package ojv_ref_pkg;
             if (!faulted || i < e) begin
               if (active) want = m;
               else want = agnostic ? 8'hff : o;
+            end else if (restored) begin
+              want = o;
             end else begin
               exact   = 0;
               ok_ones = agnostic || (trimmed && op.vtype[6]);
@@ -506,7 +534,7 @@ package ojv_ref_pkg;
     // to the list of bytes the AXI side must write
     static function void apply_store(op_t op, dec_t d, int elim, vreg_t mask, vreg_t idx[8],
                                      vreg_t data[8], input longint unsigned now, input int seq);
-      byte unsigned image[longint unsigned];
+      byte unsigned image[longint unsigned][$];
       longint unsigned va, pa;
       pend_t p;
       if (!d.legal || d.noop) return;
@@ -520,16 +548,19 @@ package ojv_ref_pkg;
             if (translate(va + longint'(b), 1, pa) != TLB_OK)
               fail($sformatf(
                    "model: store byte below the trap element does not translate (%s)", op_str(op)));
-            image[pa] = data[r][(pos%VLENB)*8+:8];
+            image[pa].push_back(data[r][(pos%VLENB)*8+:8]);
           end
         end
       end
       foreach (image[a]) begin
-        ref_mem[a] = image[a];
-        p.value = image[a];
-        p.committed_at = now;
-        p.seq = seq;
-        pending[a].push_back(p);
+        ref_mem[a] = image[a][$];
+        foreach (image[a][k]) begin
+          p.value = image[a][k];
+          p.committed_at = now;
+          p.seq = seq;
+          p.last = k == image[a].size() - 1;
+          pending[a].push_back(p);
+        end
       end
     endfunction
 
@@ -579,6 +610,10 @@ package ojv_ref_pkg;
 
   function automatic dec_t decode(op_t op);
     return ojv_ref::decode(op);
+  endfunction
+
+  function automatic dec_t decode_spec(op_t op);
+    return ojv_ref::decode_spec(op);
   endfunction
 
   function automatic longint unsigned index_value(dec_t d, vreg_t idx[8], input int i);
@@ -818,6 +853,77 @@ package ojv_ref_pkg;
     static function longint unsigned region_addr(int offset);
       return REGION_VA + longint'(offset);
     endfunction
+    // Strided (mop 2), indexed (mop 1 unordered, 3 ordered) or segment op. For
+    // indexed ops eew is the index width and the data EEW is sew.
+    static function op_t mk_list(bit store, int mop, int eew, int sew, int lmul8, int nf, int vl,
+                                 int vstart, bit vm, bit vta, bit vma, longint unsigned base,
+                                 longint unsigned stride, int avd, int avs2);
+      op_t op = mk_op(store, UMOP_NORMAL, eew, sew, lmul8, vl, vstart, vm, vta, vma, base, avd, nf);
+      op.mop = 2'(mop);
+      op.stride = (mop == 2) ? stride : 64'h0;
+      op.avs2 = avs2;
+      return op;
+    endfunction
+    // Destination of a list op inside one block of v8 to v23, or v0 to v23 when
+    // unmasked, aligned to its field size
+    static function int pick_list_avd(int rpf, int group, bit masked);
+      int block = masked ? $urandom_range(1, 2) : $urandom_range(2);
+      int slots = (8 - group) / rpf;
+      return block * 8 + rpf * $urandom_range(slots);
+    endfunction
+    // Random list op over a region: strided, indexed or segment, with indices
+    // in v24 (64-bit safe values) or v28 (random bytes)
+    static function op_t random_list_op(longint unsigned region, int region_bytes, bit stores);
+      int sews[4] = '{8, 16, 32, 64};
+      int lmuls[7] = '{1, 2, 4, 8, 16, 32, 64};
+      int mops[4] = '{0, 1, 2, 3};
+      op_t op;
+      dec_t d;
+      int vmax, vl, span;
+      for (int attempt = 0; attempt < 50; attempt++) begin
+        int mop = mops[$urandom_range(3)];
+        int eew = sews[$urandom_range(3)];
+        int sew = sews[$urandom_range(3)];
+        int lmul8 = lmuls[$urandom_range(6)];
+        int nf = ($urandom_range(2) == 0) ? $urandom_range(1, 7) : 0;
+        bit store = stores && $urandom_range(2) == 0;
+        if (mop == 0 && nf == 0) nf = 1;
+        op = mk_list(store, mop, eew, sew, lmul8, nf, 1, 0, $urandom_range(99) < 60,
+                     $urandom_range(1), $urandom_range(1), region, 0, 0, 24);
+        op.vd = 8;
+        op.vs2 = 24;
+        d = decode_spec(op);
+        if (d.legal && d.group_regs <= 8 && d.idx_regs <= 8) break;
+      end
+      if (op.mop[0] && width_bytes(op.width) <= 2 && d.idx_regs <= 4) op.avs2 = 28;
+      vmax = vlmax(8 << op.vtype[4:3], lmul_eighths(op.vtype[2:0]));
+      case ($urandom_range(5))
+        0, 1: vl = vmax;
+        2: vl = $urandom_range(1, 3);
+        default: vl = $urandom_range(1, vmax);
+      endcase
+      op.vl = vl;
+      if ($urandom_range(9) == 0) op.vstart = $urandom_range(vl - 1);
+      op.avd = pick_list_avd(d.rpf, d.group_regs, !op.vm);
+
+      // Strided ops stay within a third of the region either side of its middle
+      if (op.mop == 2) begin
+        case ($urandom_range(4))
+          0: op.stride = 0;
+          1: op.stride = -longint'($urandom_range(1, 300));
+          2: op.stride = longint'(d.ebytes * d.nfields);
+          default: op.stride = longint'($urandom_range(1, 300));
+        endcase
+        if (300 * vl > region_bytes / 3) op.stride = longint'(d.ebytes * d.nfields);
+        op.base = region + longint'(region_bytes / 2 - region_bytes / 8) +
+            longint'($urandom_range(region_bytes / 4));
+      end else if (op.mop == 0) begin
+        span = d.nfields * d.ebytes * vl + 64;
+        op.base = region + longint'($urandom_range(region_bytes - span));
+      end else op.base = region + longint'($urandom_range(4096));
+      if ($urandom_range(3) == 0) op.base = op.base & ~longint'(d.ebytes - 1);
+      return op;
+    endfunction
     static function int pick_avd(int group, bit masked_load);
       int avd = ($urandom_range(31) / group) * group;
       if (masked_load && avd == 0) avd = group;
@@ -883,6 +989,21 @@ package ojv_ref_pkg;
 
   function automatic longint unsigned region_addr(int offset);
     return ojv_gen::region_addr(offset);
+  endfunction
+
+  function automatic op_t mk_list(bit store, int mop, int eew, int sew, int lmul8, int nf, int vl,
+                                  int vstart, bit vm, bit vta, bit vma, longint unsigned base,
+                                  longint unsigned stride, int avd, int avs2);
+    return ojv_gen::mk_list(store, mop, eew, sew, lmul8, nf, vl, vstart, vm, vta, vma, base,
+                            stride, avd, avs2);
+  endfunction
+
+  function automatic int pick_list_avd(int rpf, int group, bit masked);
+    return ojv_gen::pick_list_avd(rpf, group, masked);
+  endfunction
+
+  function automatic op_t random_list_op(longint unsigned region, int region_bytes, bit stores);
+    return ojv_gen::random_list_op(region, region_bytes, stores);
   endfunction
 
   function automatic int pick_avd(int group, bit masked_load);

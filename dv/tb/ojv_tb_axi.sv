@@ -103,6 +103,8 @@ module ojv_tb_axi (
   bit log_events = 0;
   event_t ar_log[$];
   event_t b_log[$];
+  event_t r_log[$];
+  event_t aw_log[$];
 
   // Held request values while waiting for ready
   bit ar_waiting = 0, aw_waiting = 0, w_waiting = 0;
@@ -187,6 +189,12 @@ module ojv_tb_axi (
       p = pending[pa][0];
       if (p.committed_at >= w.at)
         fail($sformatf("AXI: byte %h written before its store committed", pa));
+
+      // Values of lower elements of the same store may be skipped, never its last
+      while (p.value != w.data[k*8+:8] && !p.last) begin
+        void'(pending[pa].pop_front());
+        p = pending[pa][0];
+      end
       if (p.value != w.data[k*8+:8])
         fail($sformatf(
              "AXI: byte %h written with %02h, expected %02h (store seq %0d)",
@@ -223,6 +231,7 @@ module ojv_tb_axi (
       // Handshakes of this cycle
       if (!rready) fail("AXI: rready low outside reset");
       if (rvalid && rready) begin
+        if (log_events) r_log.push_back('{line: reads[rid].line, at: cycle});
         reads[rid].busy = 0;
         reads_outstanding--;
         r_count++;
@@ -259,6 +268,7 @@ module ojv_tb_axi (
         reads[arid].data = (reads[arid].resp == 0) ? axi_rd_line(line) : {16{$urandom()}};
         reads[arid].due  = cycle + latency(rd_min_latency, rd_max_latency) - 1;
         if (rd_timeout.exists(line)) reads[arid].due = cycle + longint'(rd_timeout[line]);
+        if (rd_hold.exists(line)) reads[arid].due = cycle + longint'(rd_hold[line]);
         if (trace) info($sformatf("AR id %0d addr %h due %0d", arid, araddr, reads[arid].due));
         if (log_events) ar_log.push_back('{line: line, at: cycle});
         reads_outstanding++;
@@ -283,6 +293,7 @@ module ojv_tb_axi (
         aw.id   = awid;
         aw.addr = awaddr;
         aw_queue.push_back(aw);
+        if (log_events) aw_log.push_back('{line: awaddr >> 6, at: cycle});
         if (trace) info($sformatf("AW id %0d addr %h", awid, awaddr));
         if (aw_count == 0) first_aw = cycle;
         aw_count++;

@@ -244,6 +244,7 @@ module ojv_tb_top;
   bit check_kill_latency = 0;
   bit trace_ops = 0;
   bit commit_hold = 0;
+  bit break_contract = 0;
 
   // ---------------------------------------------------------------------------
   // State
@@ -261,6 +262,7 @@ module ojv_tb_top;
     longint unsigned commit_at;
     cpl_t expected;
     cpl_t got;
+    dec_t cd;
     bit renamed;
     int arch_block;
     int new_block;
@@ -292,6 +294,7 @@ module ojv_tb_top;
   int owner_seq[NUM_PREGS];
   bit [63:0] written[NUM_PREGS];
   bit [63:0] no_write[NUM_PREGS];
+  bit [63:0] rewritten[NUM_PREGS];
 
   // VRF read pipes
   logic pipe_a_valid, pipe_b_valid;
@@ -398,6 +401,7 @@ module ojv_tb_top;
       owner_seq[r] = -1;
       written[r] = 0;
       no_write[r] = 0;
+      rewritten[r] = 0;
     end
     for (int a = 0; a < 32; a++) ref_arch[a] = vrf[phys(a)];
     tag_free.delete();
@@ -420,8 +424,11 @@ module ojv_tb_top;
     r = m_vrfw_reg;
     if (owner_seq[r] < 0)
       fail($sformatf("VRF: write to p%0d (be %h), which no live load owns", r, m_vrfw_be));
-    if ((written[r] & m_vrfw_be) != 0) begin
-      i = rob_find_seq(owner_seq[r]);
+    i = rob_find_seq(owner_seq[r]);
+    if ((written[r] & m_vrfw_be) != 0 && i >= 0 && rob[i].d.indexed) begin
+      // Restore of a trapping indexed load; checked at its completion
+      rewritten[r] |= written[r] & m_vrfw_be;
+    end else if ((written[r] & m_vrfw_be) != 0) begin
       fail($sformatf(
            "VRF: bytes %h of p%0d written twice by tag %0d (%s)",
            written[r] & m_vrfw_be,
@@ -477,11 +484,12 @@ module ojv_tb_top;
   // ---------------------------------------------------------------------------
   function automatic void take_ownership(int idx);
     entry_t e = rob[idx];
-    if (!e.renamed || !e.d.legal || e.d.noop) return;
+    if (!(e.renamed || (e.op.raw && !e.op.store)) || !e.d.legal || e.d.noop) return;
     for (int r = 0; r < e.d.group_regs; r++) begin
       int p = e.op.vd + r;
       owner_seq[p] = e.seq;
       written[p]   = 0;
+      rewritten[p] = 0;
       for (int k = 0; k < 64; k++) no_write[p][k] = is_prestart(e.op, e.d, r, k);
     end
   endfunction
@@ -577,6 +585,7 @@ module ojv_tb_top;
            rob[idx].accepted_at,
            now
            ));
+    check_rewrites(idx, m_cpl_trap ? int'(m_cpl_vstart) : -1);
     rob[idx].completed = 1;
     rob[idx].completed_at = now;
     rob[idx].got = exp;
@@ -589,8 +598,34 @@ module ojv_tb_top;
     drop_ownership(idx);
     if (rob[idx].op.store) snapshot_pages(idx);
     if (rob[idx].renamed)
-      for (int r = 0; r < rob[idx].d.group_regs; r++) reg_ready_at[rob[idx].op.vd+r] = now + 1;
+      for (int r = 0; r < rob[idx].cd.group_regs; r++) reg_ready_at[rob[idx].op.vd+r] = now + 1;
     release_sources(idx, "completion");
+  endfunction
+
+  // Bytes written twice by one load: only the restore of a trapping indexed
+  // load may do that, and only at or above the trap element
+  function automatic void check_rewrites(int idx, int trap_elem);
+    entry_t e = rob[idx];
+    if (!(e.renamed || e.op.raw) || e.op.store || !e.d.legal || e.d.noop) return;
+    for (int r = 0; r < e.d.group_regs; r++) begin
+      int p = e.op.vd + r;
+      for (int k = 0; k < 64; k++) begin
+        int i = ((r % e.d.rpf) * VLENB + k) / e.d.ebytes;
+        if (rewritten[p][k] && (trap_elem < 0 || i < trap_elem))
+          fail($sformatf(
+               "VRF: byte %0d of p%0d (element %0d) written twice by tag %0d (%s), completion %s",
+               k,
+               p,
+               i,
+               e.tag,
+               op_str(
+                   e.op
+               ),
+               trap_elem < 0 ? "done" : $sformatf("trap at %0d", trap_elem)
+               ));
+      end
+      rewritten[p] = 0;
+    end
   endfunction
 
   // A store keeps the pages of its check until it performs, so the model
@@ -684,6 +719,16 @@ module ojv_tb_top;
       gather_arch(e.op.avd, e.d.group_regs, data);
       apply_store(e.op, e.d, e.expected.trap ? e.expected.vstart : e.d.evl, mask, idx, data, $time,
                   e.seq);
+    end else if (!e.op.store && e.op.raw && e.cd.legal && !e.cd.noop) begin
+      // Raw loads: sources and the old value are the physical registers
+      mask = vrf[e.op.vmask];
+      for (int r = 0; r < 8; r++) begin
+        idx[r] = (e.op.vs2 + r < NUM_PREGS) ? vrf[e.op.vs2+r] : '0;
+        act[r] = (r < e.d.group_regs) ? vrf[e.op.vd+r] : '0;
+      end
+      err = check_load(e.op, e.d, e.expected, mask, idx, e.snap, e.snap, act, newv);
+      if (err != "") fail($sformatf("load result: tag %0d %s: %s", e.tag, op_str(e.op), err));
+      for (int r = 0; r < e.cd.group_regs; r++) reg_ready_at[e.op.vd+r] = now + 1;
     end
     unpin_checked_pages(e.seq, saved);
     tag_free.push_front(e.tag);
@@ -695,6 +740,8 @@ module ojv_tb_top;
   // Undo one op, youngest first; returns the template for a later re-dispatch
   function automatic void undo(int idx);
     entry_t e = rob[idx];
+    if (e.op.raw && !e.op.store && e.cd.legal && !e.cd.noop)
+      for (int r = 0; r < e.cd.group_regs; r++) reg_ready_at[e.op.vd+r] = now + 1;
     if (e.renamed) begin
       block_map[e.arch_block] = e.old_block;
       block_release(e.new_block, $sformatf("destination of killed tag %0d", e.tag), 1);
@@ -773,29 +820,48 @@ module ojv_tb_top;
     ab  = op.avd / 8;
     e.d = decode(e.op);
 
+    // The register contract follows the specification's decode, also for
+    // kinds this release completes as illegal
+    e.cd = decode_spec(e.op);
+
     // Sources
-    if (!op.raw && e.d.legal && !e.d.noop) begin
+    if (e.cd.legal && !e.cd.noop) begin
       if (!op.vm) src[e.op.vmask/8] = 1;
-      if (e.d.indexed) src[e.op.vs2/8] = 1;
+      if (e.cd.indexed) src[e.op.vs2/8] = 1;
       if (op.store) src[e.op.vd/8] = 1;
-      if (!op.vm && !reg_ready(e.op.vmask)) return 0;
-      for (int r = 0; r < e.d.idx_regs; r++) if (!reg_ready(e.op.vs2 + r)) return 0;
-      if (op.store) for (int r = 0; r < e.d.group_regs; r++) if (!reg_ready(e.op.vd + r)) return 0;
+      if (!break_contract) begin
+        if (!op.vm && !reg_ready(e.op.vmask)) return 0;
+        for (int r = 0; r < e.cd.idx_regs; r++) if (!reg_ready(e.op.vs2 + r)) return 0;
+        if (op.store)
+          for (int r = 0; r < e.cd.group_regs; r++) if (!reg_ready(e.op.vd + r)) return 0;
+      end
     end
 
-    // Destination renaming
+    // Raw loads name their destination; it must be free of live loads, and it
+    // stays busy until commit so that the result can be checked there
+    if (op.raw && !op.store && e.cd.legal && !e.cd.noop) begin
+      if (!break_contract)
+        for (int r = 0; r < e.cd.group_regs; r++) if (!reg_ready(e.op.vd + r)) return 0;
+      for (int r = 0; r < e.cd.group_regs; r++) reg_ready_at[e.op.vd+r] = 64'hFFFF_FFFF_FFFF_FFFF;
+      src[e.op.vd/8] = 1;
+      for (int r = 0; r < 8; r++) e.snap[r] = (e.op.vd + r < NUM_PREGS) ? vrf[e.op.vd+r] : '0;
+    end
+
+    // Destination renaming. An indexed load reads its old group to restore it
+    // after a trap, so that group must be complete.
     if (!op.raw && !op.store) begin
       slots = e.d.rpf * VLENB / ((e.d.ebytes == 0) ? 1 : e.d.ebytes);
       needs_old = !e.d.legal || e.d.noop || op.vstart > 0 || (!op.vm && !op.vtype[7]) ||
-          (!e.d.whole && !e.d.mask_op && !op.vtype[6] && e.d.evl < slots) || e.d.nfields > 1;
+          (!e.d.whole && !e.d.mask_op && !op.vtype[6] && e.d.evl < slots) || e.d.nfields > 1 ||
+          e.cd.indexed;
       for (int k = 0; k < 8; k++) begin
-        bit in_group = (k >= op.avd % 8) && (k < op.avd % 8 + e.d.group_regs);
+        bit in_group = (k >= op.avd % 8) && (k < op.avd % 8 + e.cd.group_regs);
         if ((needs_old || !in_group) && !reg_ready(block_map[ab] * 8 + k)) return 0;
       end
       nb = block_alloc();
       if (nb < 0) return 0;
       for (int k = 0; k < 8; k++) begin
-        bit in_group = (k >= op.avd % 8) && (k < op.avd % 8 + e.d.group_regs);
+        bit in_group = (k >= op.avd % 8) && (k < op.avd % 8 + e.cd.group_regs);
         vrf[nb*8+k] = (needs_old || !in_group) ? vrf[block_map[ab]*8+k] : random_vreg();
         reg_ready_at[nb*8+k] = in_group ? 64'hFFFF_FFFF_FFFF_FFFF : 0;
       end
@@ -807,10 +873,11 @@ module ojv_tb_top;
       e.op.vd = nb * 8 + op.avd % 8;
       block_map[ab] = nb;
       block_refs[nb] = 1;
-      e.d = decode(e.op);
+      e.d  = decode(e.op);
+      e.cd = decode_spec(e.op);
       for (int r = 0; r < 8; r++) e.snap[r] = (e.op.vd + r < NUM_PREGS) ? vrf[e.op.vd+r] : '0;
-      if (!e.d.legal || e.d.noop || e.d.group_regs == 0)
-        for (int r = 0; r < e.d.group_regs; r++) reg_ready_at[e.op.vd+r] = 0;
+      if (!e.cd.legal || e.cd.noop || e.cd.group_regs == 0)
+        for (int r = 0; r < e.cd.group_regs; r++) reg_ready_at[e.op.vd+r] = 0;
     end
 
     for (int b = 0; b < NUM_BLOCKS; b++) if (src[b]) block_refs[b]++;
