@@ -6,6 +6,7 @@ cd "$(dirname "$0")/.."
 out=build/cov
 list=dv/tests/list.txt
 known=dv/tests/known_issues.txt
+expected=dv/tests/expected_failures.txt
 waivers=dv/coverage_waivers.txt
 target=90
 units=(agu rtrk st)
@@ -78,7 +79,11 @@ export -f run_one
 export COV_OUT=$out
 
 {
-  grep -Ev '^[[:space:]]*(#|$)' "$list" | awk '{ print "top", $1, $2 }'
+  # Expected failures stop on a checker error and leave no coverage
+  grep -Ev '^[[:space:]]*(#|$)' "$list" |
+    awk -v skip="$(grep -Ev '^[[:space:]]*(#|$)' "$expected" | awk '{ print $1 }')" '
+      BEGIN { n = split(skip, names); for (i = 1; i <= n; i++) drop[names[i]] = 1 }
+      !($1 in drop) { print "top", $1, $2 }'
   for unit in "${units[@]}"; do echo "unit $unit 1"; done
 } | xargs -P "$(nproc)" -L 1 bash -c 'run_one "$@"' _ >"$out/runs.txt"
 

@@ -16,6 +16,7 @@ fi
 list=${TEST_LIST:-$default_list}
 jobs=${JOBS:-$(nproc)}
 known=dv/tests/known_issues.txt
+expected=dv/tests/expected_failures.txt
 mkdir -p "$build/logs"
 rm -f "$build"/logs/*.log
 
@@ -53,11 +54,23 @@ run_one() {
     [ "$status" -eq 124 ] && reason="time limit"
     line="FAIL $name seed=$seed: no final line (${reason:-crash, exit $status})"
   fi
+
+  # An expected failure passes only on the checker error that its list names
+  local text
+  text=$(awk -v n="$name" '$1 == n { $1 = ""; sub(/^ +/, ""); print; exit }' "$EXPECTED")
+  if [ -n "$text" ]; then
+    if ! grep -q "^PASS " "$log" && grep -E "%Error" "$log" | grep -qF "$text"; then
+      line="PASS $name seed=$seed: checker error seen ($text)"
+    else
+      line="FAIL $name seed=$seed: expected a checker error ($text), got: $line"
+    fi
+  fi
   grep -E "^PERF " "$log"
   echo "$line"
 }
 export -f run_one
 export BUILD_DIR="$build"
+export EXPECTED="$expected"
 
 grep -Ev '^[[:space:]]*(#|$)' "$list" |
   xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ >"$build/results.txt"

@@ -1327,6 +1327,752 @@ task automatic test_kill_meets_completion();
     fail("no kill came in the cycle of the older load's completion or the cycle before");
 endtask
 
+// ---------------------------------------------------------------------------
+// Strided, indexed and segment ops
+// ---------------------------------------------------------------------------
+
+// Index group starting at architectural register first (no op in flight)
+function automatic void set_indices(int first, int ibytes, longint unsigned values[$]);
+  vreg_t regs[8];
+  int used = (values.size() * ibytes + VLENB - 1) / VLENB;
+  for (int r = 0; r < 8; r++) regs[r] = (first + r < 32) ? ref_arch[first+r] : '0;
+  foreach (values[i])
+    for (int b = 0; b < ibytes; b++)
+      regs[(i*ibytes+b)/VLENB][((i*ibytes+b)%VLENB)*8+:8] = values[i][b*8+:8];
+  for (int r = 0; r < used; r++) set_arch(first + r, regs[r]);
+endfunction
+
+// Index block for random list ops: v24 to v27 hold 64-bit safe offsets below
+// limit, v28 to v31 random bytes
+function automatic void fill_index_block(int limit);
+  longint unsigned values[$];
+  for (int i = 0; i < 32; i++) values.push_back(longint'($urandom_range(limit)));
+  set_indices(24, 8, values);
+  for (int r = 28; r < 32; r++) set_arch(r, random_vreg());
+endfunction
+
+function automatic void list_models();
+  only_built_kinds = 0;
+  map_region(REGION_VA, REGION_PAGES + 8);
+  quick_models();
+endfunction
+
+// Wait a bounded time for a condition on the AXI model, so a test of an op that
+// is not performed fails at once instead of at the run's time limit
+task automatic wait_reads(int count, int limit, string what);
+  int waited = 0;
+  while (u_axi.reads_outstanding < count) begin
+    @(posedge clk);
+    if (++waited > limit)
+      fail($sformatf("%s: %0d reads outstanding after %0d cycles, expected %0d", what,
+                     u_axi.reads_outstanding, limit, count));
+  end
+endtask
+
+// Strided ops: positive, negative and zero strides at every EEW, elements split
+// at line and page boundaries
+task automatic test_strided(bit store);
+  int eews[4] = '{8, 16, 32, 64};
+  list_models();
+  for (int n = 0; n < 64; n++) begin
+    int eew = eews[n%4];
+    int ebytes = eew / 8;
+    int sew = eew;
+    int lmul8 = 8;
+    int vmax, vl;
+    longint unsigned stride;
+    longint unsigned base;
+    op_t op;
+    // Data EMUL at most 8
+    for (int attempt = 0; attempt < 20; attempt++) begin
+      sew = (n % 8 < 4) ? eew : eews[$urandom_range(3)];
+      lmul8 = 8 << $urandom_range(2);
+      if (eew * lmul8 / sew <= 64) break;
+    end
+    vmax = vlmax(sew, lmul8);
+    vl = ($urandom_range(2) == 0) ? vmax : $urandom_range(1, vmax);
+    case ((n / 4) % 5)
+      0: stride = longint'(ebytes * $urandom_range(2, 9) + (n % 2));
+      1: stride = longint'(64 * $urandom_range(1, 3) + $urandom_range(1, 7));
+      2: stride = -longint'(ebytes * $urandom_range(1, 12) + $urandom_range(1));
+      3: stride = 0;
+      default: stride = longint'(4096 - $urandom_range(1, 3) * ebytes + 1);
+    endcase
+    if (vl * 300 > 40000) vl = 40000 / 300;
+    if (longint'(stride) > 300 || longint'(stride) < -300) vl = (vl > 12) ? 12 : vl;
+    // Near a page boundary, often one byte off element alignment
+    base = region_addr(PAGE * (6 + $urandom_range(8)) - $urandom_range(1, 200));
+    if (n % 3 == 0) base = base & ~longint'(ebytes - 1);
+    if (vmax < vl) vl = vmax;
+    op = mk_list(store, 2, eew, sew, lmul8, 0, vl, 0, n % 2 == 0, $urandom_range(1),
+                 $urandom_range(1), base, stride, 0, 24);
+    op.avd = pick_list_avd(decode_spec(op).rpf, decode_spec(op).group_regs, !op.vm);
+    if (n % 16 == 15) begin
+      wait_ops_done();
+      set_arch(0, random_vreg());
+    end
+    push(op);
+  end
+endtask
+
+// Indexed ops, unordered and ordered, with 8- to 64-bit indices that are
+// zero-extended, wrap at 64 bits and split elements at line and page boundaries
+task automatic test_indexed(bit store);
+  int eews[4] = '{8, 16, 32, 64};
+  longint unsigned high = REGION_VA + 64'h8000_0000;
+  list_models();
+  map_region(high, 3);
+  for (int round = 0; round < 4; round++) begin
+    int ibytes = 1 << round;
+    int limit = (round == 0) ? 255 : 5 * PAGE;
+    longint unsigned values[$];
+    wait_ops_done();
+    for (int i = 0; i < 64; i++) begin
+      longint unsigned v = longint'($urandom_range(limit));
+      case (i % 8)
+        1: v = (v | 64'h3F) - longint'($urandom_range(6));  // across a line
+        3: if (round > 0) v = longint'(PAGE * (1 + $urandom_range(3)) - $urandom_range(1, 7));
+        5: if (round == 0) v = 128 + $urandom_range(127);  // top bit set, zero-extended
+        else if (round == 1) v = 64'h8000 + longint'($urandom_range(PAGE));
+        else if (round == 2) v = 64'h8000_0000 + longint'($urandom_range(PAGE));
+        else v = -longint'(64 * $urandom_range(1, 8));  // wraps below the base
+        default: ;
+      endcase
+      values.push_back(v);
+    end
+    set_indices(24, ibytes, values);
+    set_arch(0, random_vreg());
+    for (int n = 0; n < 24; n++) begin
+      int sew = eews[n%4];
+      int lmul8 = 8;
+      int mop = (n % 2) ? 3 : 1;
+      longint unsigned base = region_addr(PAGE + 64 * $urandom_range(4) + (n % 3));
+      op_t op;
+      dec_t d;
+      for (int attempt = 0; attempt < 20; attempt++) begin
+        lmul8 = 1 << $urandom_range(6);
+        op = mk_list(store, mop, ibytes * 8, sew, lmul8, 0, 1, 0, n % 3 != 0, $urandom_range(1),
+                     $urandom_range(1), base, 0, 0, 24);
+        op.vd = 8;
+        op.vs2 = 24;
+        d = decode_spec(op);
+        if (d.legal && d.idx_regs <= 8 && d.group_regs <= 8) break;
+      end
+      op.vl = $urandom_range(3) ? vlmax(sew, lmul8) : $urandom_range(1, vlmax(sew, lmul8));
+      if (op.vl > 64) op.vl = 64;
+      if (round == 0) op.base = region_addr(2 * PAGE - 200 + (n % 3));
+      op.avd = pick_list_avd(d.rpf, d.group_regs, !op.vm);
+      push(op);
+    end
+  end
+endtask
+
+// Segment ops of 2 to 8 fields in unit-stride, strided and indexed form
+task automatic test_segment(bit store);
+  int eews[4] = '{8, 16, 32, 64};
+  longint unsigned values[$];
+  list_models();
+  for (int i = 0; i < 64; i++) values.push_back(longint'($urandom_range(3 * PAGE)));
+  set_indices(24, 8, values);
+  set_arch(0, random_vreg());
+  for (int n = 0; n < 96; n++) begin
+    int nf = 1 + n % 7;
+    int mop = (n / 7) % 4;
+    int eew = eews[$urandom_range(3)];
+    int sew = eews[$urandom_range(3)];
+    int lmul8 = 8;
+    op_t op;
+    dec_t d;
+    for (int attempt = 0; attempt < 40; attempt++) begin
+      eew = eews[$urandom_range(3)];
+      sew = eews[$urandom_range(3)];
+      lmul8 = 1 << $urandom_range(5);
+      if (mop[0]) eew = 64;
+      op = mk_list(store, mop, eew, sew, lmul8, nf, 1, 0, $urandom_range(1), $urandom_range(1),
+                   $urandom_range(1), region_addr(PAGE * 2 + $urandom_range(2 * PAGE)), 0, 0, 24);
+      op.vd = 8;
+      op.vs2 = 24;
+      d = decode_spec(op);
+      if (d.legal && d.group_regs <= 8) break;
+    end
+    op.vl = $urandom_range(2) ? vlmax(sew, lmul8) : $urandom_range(1, vlmax(sew, lmul8));
+    if (op.vl > 64) op.vl = 64;
+    if ($urandom_range(4) == 0) op.vstart = $urandom_range(op.vl - 1);
+    if (mop == 2)
+      op.stride = ($urandom_range(3) == 0) ? -longint'($urandom_range(64)) :
+          longint'(nf * d.ebytes + $urandom_range(40));
+    op.avd = pick_list_avd(d.rpf, d.group_regs, !op.vm);
+    push(op);
+  end
+endtask
+
+// Fault-only-first segment loads: the fault on segment 0 traps, the fault on
+// the last segment trims vl
+task automatic test_fof_list(bit last);
+  int eews[4] = '{8, 16, 32, 64};
+  longint unsigned hole = REGION_VA + 8 * PAGE;
+  list_models();
+  map_page(hole >> 12, 0, 0, 0, 0, 0);
+  set_arch(0, random_vreg() | 512'h1);
+  for (int n = 0; n < 32; n++) begin
+    int eew = eews[n%4];
+    int ebytes = eew / 8;
+    int nf = 1 + $urandom_range(6);
+    int lmul8 = (nf >= 4) ? 8 >> $urandom_range(2) : 8;
+    int vl = vlmax(eew, lmul8);
+    int field = $urandom_range(nf);
+    longint unsigned base;
+    op_t op;
+    if (vl > 32) vl = 32;
+    // Segment vl-1 (or 0) has field `field` onward on the hole
+    if (last) base = hole - longint'((vl - 1) * (nf + 1) * ebytes + field * ebytes);
+    else base = hole - longint'(field * ebytes);
+    if (n >= 16) base = base - 1;
+    op = mk_list(0, 0, eew, eew, lmul8, nf, vl, 0, n % 4 != 3, n % 2, $urandom_range(1), base,
+                 0, 0, 24);
+    op.umop = UMOP_FOF;
+    if (!op.vm && last) begin
+      // The last segment must be active to fault
+      wait_ops_done();
+      set_arch(0, random_vreg() | (512'h1 << (vl - 1)) | 512'h1);
+    end
+    op.avd = pick_list_avd(decode_spec(op).rpf, decode_spec(op).group_regs, !op.vm);
+    push(op);
+  end
+endtask
+
+// A 64-bit gathered element straddles into an unmapped page: the trap binds to
+// it, elements below it are loaded and the destination above it is restored
+task automatic test_gather_straddle_fault();
+  int ieews[4] = '{8, 16, 32, 64};
+  longint unsigned page1 = REGION_VA + 10 * PAGE;
+  list_models();
+  map_page(page1 >> 12, 0, 0, 0, 0, 0);
+  for (int n = 0; n < 16; n++) begin
+    int ibytes = ieews[n%4] / 8;
+    int vl = 8 << $urandom_range(1);
+    int k = $urandom_range(vl - 1);
+    longint unsigned base = page1 - 64'd128;
+    longint unsigned values[$];
+    vreg_t mask = random_vreg();
+    op_t op;
+    wait_ops_done();
+    for (int i = 0; i < vl; i++) begin
+      longint unsigned v;
+      if (i < k) v = longint'($urandom_range(120) & ~7);
+      else if (i == k) v = 128 - 4;
+      else v = ($urandom_range(1) ? longint'($urandom_range(120)) : longint'(128 + $urandom_range(100)));
+      values.push_back(v);
+    end
+    // Masked rounds put a masked-off element below k on the faulting page
+    if (n >= 8 && k > 0) begin
+      values[0] = 128 + 8;
+      mask[0] = 0;
+    end
+    mask[k] = 1;
+    set_indices(24, ibytes, values);
+    set_arch(0, mask);
+    op = mk_list(0, (n % 2) ? 3 : 1, ibytes * 8, 64, vl, 0, vl, 0, n < 8, $urandom_range(1),
+                 $urandom_range(1), base, 0, 8 * (1 + $urandom_range(1)), 24);
+    push(op);
+  end
+endtask
+
+// Kill in the cycle of a gather's last read beat (and one cycle either side);
+// the killed tag comes back at once
+task automatic test_kill_last_beat_reuse();
+  longint unsigned values[$];
+  list_models();
+  u_axi.rd_min_latency = 40;
+  u_axi.rd_max_latency = 60;
+  redispatch_percent   = 100;
+  check_kill_latency   = 1;
+  // Eight elements in two lines
+  for (int i = 0; i < 8; i++) values.push_back(longint'((i % 2) * 64 + (i / 2) * 8));
+  set_indices(24, 8, values);
+  for (int n = 0; n < 24; n++) begin
+    longint unsigned base = region_addr(64 * $urandom_range(REGION_PAGES * PAGE / 64 - 4));
+    longint unsigned last_due = 0;
+    int killed_tag, reuse_at;
+    push(mk_list(0, 1, 64, 64, 8, 0, 8, 0, 1, $urandom_range(1), $urandom_range(1), base, 0, 8, 24));
+    wait_reads(2, 500, "gather of two lines");
+    for (int i = 0; i < 64; i++) if (u_axi.reads[i].busy && u_axi.reads[i].due > last_due)
+      last_due = u_axi.reads[i].due;
+    kill_request_at  = last_due + longint'(n % 3) - 1;
+    kill_request_seq = rob[0].seq;
+    killed_tag = rob[0].tag;
+    reuse_at = 0;
+    while (kill_request_seq >= 0) begin
+      @(posedge clk);
+      if (rob.size() == 0 || ++reuse_at > 200) fail("the gather completed before its kill");
+    end
+    reuse_at = 0;
+    while (!(rob.size() != 0 && rob[0].accepted)) begin
+      @(posedge clk);
+      if (++reuse_at > 20) fail("the killed gather was not dispatched again within 20 cycles");
+    end
+    if (rob[0].tag != killed_tag)
+      fail($sformatf("the gather came back with tag %0d, not the killed tag %0d", rob[0].tag,
+                     killed_tag));
+    wait_ops_done();
+  end
+  kill_request_at = 0;
+  info($sformatf("longest kill to accept: %0d cycles", max_kill_latency));
+endtask
+
+// nf = 8 segment loads resumed from a nonzero vstart, in every form
+task automatic test_seg8_vstart();
+  int eews[4] = '{8, 16, 32, 64};
+  longint unsigned values[$];
+  list_models();
+  for (int i = 0; i < 64; i++) values.push_back(longint'($urandom_range(2 * PAGE)));
+  set_indices(24, 8, values);
+  set_arch(0, random_vreg());
+  for (int n = 0; n < 32; n++) begin
+    int eew = eews[n%4];
+    int mop = (n / 4) % 4;
+    int sew = mop[0] ? eew : eews[$urandom_range(3)];
+    int lmul8 = 8;
+    int vl;
+    op_t op;
+    // EMUL 1 or less, so eight fields fit in eight registers
+    if (!mop[0] && eew > sew) lmul8 = 8 * sew / eew;
+    vl = vlmax(sew, lmul8);
+    if (vl > 48) vl = 48;
+    op = mk_list(0, mop, mop[0] ? 64 : eew, sew, lmul8, 7, vl, $urandom_range(1, vl - 1),
+                 n % 3 != 0, $urandom_range(1), $urandom_range(1),
+                 region_addr(PAGE * 3 + $urandom_range(PAGE)), longint'(8 * eew / 8 + n % 5), 8,
+                 24);
+    push(op);
+  end
+endtask
+
+// An ordered scatter with duplicate indices, then an unordered gather of the
+// same lines: every byte holds the highest element's value
+task automatic test_ordered_scatter_dup_gather();
+  int eews[2] = '{32, 64};
+  list_models();
+  for (int n = 0; n < 12; n++) begin
+    int sew = eews[n%2];
+    longint unsigned base = region_addr(PAGE * (2 + n) + 64 * $urandom_range(8));
+    longint unsigned values[$];
+    wait_ops_done();
+    // Lines A, B and C in turn, with elements landing on one address again
+    for (int i = 0; i < 16; i++) begin
+      int line = (i * 5) % 3;
+      values.push_back(longint'(line * 64 + ((i % 4 == 3) ? 8 : (i % 2) * sew / 8)));
+    end
+    set_indices(24, 8, values);
+    set_arch(8, random_vreg());
+    set_arch(9, random_vreg());
+    push(mk_list(1, 3, 64, sew, 16, 0, 16, 0, 1, 0, 0, base, 0, 8, 24));
+    push(mk_list(0, 1, 64, sew, 16, 0, 16, 0, 1, 0, 0, base, 0, 16, 24));
+  end
+endtask
+
+// Design review S2: vluxei with vd = vs2 traps at element 3 and is resumed
+task automatic test_gather_trap_vd_is_vs2();
+  longint unsigned hole = REGION_VA + 12 * PAGE;
+  list_models();
+  for (int round = 0; round < 4; round++) begin
+    int sew = (round < 2) ? 64 : 32;
+    int ibytes = sew / 8;
+    int vl = 8;
+    longint unsigned base = REGION_VA + 10 * PAGE + 64'd256;
+    longint unsigned values[$];
+    vreg_t first;
+    op_t op;
+    map_page(hole >> 12, 0, 0, 0, 0, 0);
+    drain();
+    for (int i = 0; i < vl; i++) values.push_back(longint'(8 * $urandom_range(900)));
+    values[3] = hole - base + 64'd16;
+    set_indices(8, ibytes, values);
+    first = ref_arch[8];
+    op = mk_list(0, 1 + 2 * (round % 2), sew, sew, 8, 0, vl, 0, 1, round % 2, 0, base, 0, 8, 8);
+    push(op);
+    wait_ops_done();
+    if (traps != round + 1) fail($sformatf("round %0d: the gather did not trap", round));
+    for (int i = 3; i < vl; i++)
+      if (ref_arch[8][i*sew+:64] != first[i*sew+:64] && sew == 64)
+        fail($sformatf("round %0d: index %0d was not restored", round, i));
+
+    // The handler maps the page and the gather resumes at element 3
+    map_region(hole, 1);
+    drain();
+    op.vstart = 3;
+    push(op);
+    wait_ops_done();
+    for (int i = 0; i < vl; i++) begin
+      longint unsigned pa;
+      longint unsigned want = 0;
+      void'(translate(base + values[i], 0, pa));
+      for (int b = 0; b < ibytes; b++) want[b*8+:8] = ref_rd(pa + longint'(b));
+      if (ref_arch[8][i*sew+:32] != want[31:0])
+        fail($sformatf("round %0d: element %0d = %h after the resume, expected %h", round, i,
+                       ref_arch[8][i*sew+:32], want[31:0]));
+    end
+  end
+endtask
+
+// Design review R1: the contract checker must fire on a bad dispatch sequence.
+// A run that reaches its end has failed; the runner expects the checker's error.
+task automatic test_contract_violation(bit write_after_read);
+  int free_block = -1;
+  list_models();
+  for (int b = NUM_BLOCKS - 1; b >= 0; b--)
+    if (block_refs[b] == 0) free_block = b;
+  if (write_after_read) begin
+    // A load overwrites a group an older store has not captured yet
+    op_t st = mk_op(1, UMOP_NORMAL, 64, 64, 64, 64, 0, 1, 0, 0, region_addr(PAGE), 0);
+    op_t ld = mk_op(0, UMOP_NORMAL, 64, 64, 64, 64, 0, 1, 0, 0, region_addr(3 * PAGE), 0);
+    st.raw = 1;
+    st.vd = free_block * 8;
+    ld.raw = 1;
+    ld.vd = free_block * 8;
+    u_axi.aw_ready_percent = 0;
+    break_contract = 1;
+    push(st);
+    push(ld);
+  end else begin
+    // A gather uses a group as its index before the load of it has written it
+    op_t ld = mk_op(0, UMOP_NORMAL, 64, 64, 64, 64, 0, 1, 0, 0, region_addr(PAGE), 0);
+    op_t gather = mk_list(0, 1, 64, 64, 8, 0, 8, 0, 1, 0, 0, region_addr(PAGE), 0, 0, 0);
+    ld.raw = 1;
+    ld.vd = free_block * 8;
+    gather.raw = 1;
+    gather.vd = ((free_block + 1) % NUM_BLOCKS) * 8;
+    gather.vs2 = free_block * 8;
+    u_axi.rd_min_latency = 200;
+    u_axi.rd_max_latency = 200;
+    break_contract = 1;
+    push(ld);
+    push(gather);
+  end
+  repeat (400) @(posedge clk);
+  fail("the register-contract checker did not fire on the bad dispatch sequence");
+endtask
+
+// Design review R2: gathers and masked or indexed stores meet on VRF port A
+task automatic test_porta_contention();
+  longint unsigned values[$];
+  list_models();
+  for (int i = 0; i < 64; i++) values.push_back(longint'($urandom_range(4 * PAGE)));
+  set_indices(24, 8, values);
+  set_arch(0, random_vreg());
+  for (int n = 0; n < 60; n++) begin
+    longint unsigned base = region_addr(PAGE * (2 + $urandom_range(8)) + $urandom_range(64) * 8);
+    int lmul8 = 8 << $urandom_range(3);
+    case (n % 3)
+      0: push(mk_list(0, 1, 64, 64, lmul8, 0, vlmax(64, lmul8), 0, $urandom_range(1), 1, 1, base, 0,
+                      8, 24));
+      1: push(mk_op(1, UMOP_NORMAL, 64, 64, 8, 8, 0, 0, 0, 0, base + 64'h4000, 16));
+      default:
+      push(mk_list(1, 1 + 2 * $urandom_range(1), 64, 64, 8, 0, 8, 0, $urandom_range(1), 0, 0,
+                   base + 64'h8000, 0, 16, 24));
+    endcase
+  end
+endtask
+
+// Design review S4, read side: an ordered gather whose first beat is held; no
+// later line's AR may come before it
+task automatic test_ordered_gather_no_overtake();
+  list_models();
+  for (int round = 0; round < 8; round++) begin
+    longint unsigned base = region_addr(PAGE * (2 + round));
+    longint unsigned values[$];
+    longint unsigned lines[$];
+    wait_ops_done();
+    for (int i = 0; i < 4; i++) begin
+      longint unsigned pa;
+      values.push_back(longint'(((i * 3) % 4) * 128 + 8 * $urandom_range(7)));
+      void'(translate(base + values[i], 0, pa));
+      lines.push_back(pa >> 6);
+    end
+    set_indices(24, 8, values);
+    rd_hold.delete();
+    rd_hold[lines[0]] = 150;
+    u_axi.ar_log.delete();
+    u_axi.r_log.delete();
+    u_axi.log_events = 1;
+    push(mk_list(0, 3, 64, 64, 8, 0, 4, 0, 1, 0, 0, base, 0, 8, 24));
+    drain();
+    u_axi.log_events = 0;
+    if (u_axi.ar_log.size() != 4 || u_axi.r_log.size() != 4)
+      fail($sformatf("round %0d: %0d ARs and %0d R beats, expected 4 each", round,
+                     u_axi.ar_log.size(), u_axi.r_log.size()));
+    for (int k = 0; k < 4; k++) begin
+      if (u_axi.ar_log[k].line != lines[k])
+        fail($sformatf("round %0d: AR %0d is line %h, expected %h (element order)", round, k,
+                       u_axi.ar_log[k].line << 6, lines[k] << 6));
+      if (k > 0 && u_axi.ar_log[k].at <= u_axi.r_log[k-1].at)
+        fail($sformatf("round %0d: AR of line %0d at cycle %0d, before the R of line %0d at %0d",
+                       round, k, u_axi.ar_log[k].at, k - 1, u_axi.r_log[k-1].at));
+    end
+    info($sformatf("round %0d: first R at cycle %0d, second AR at cycle %0d", round,
+                   u_axi.r_log[0].at, u_axi.ar_log[1].at));
+  end
+  rd_hold.delete();
+endtask
+
+// Design review S4, write side: an ordered scatter whose first B is held; the
+// second AW waits for it
+task automatic test_ordered_scatter_b_wait();
+  list_models();
+  for (int round = 0; round < 8; round++) begin
+    longint unsigned base = region_addr(PAGE * (2 + round));
+    longint unsigned values[$];
+    longint unsigned lines[$];
+    wait_ops_done();
+    for (int i = 0; i < 4; i++) begin
+      longint unsigned pa;
+      values.push_back(longint'(((i * 3) % 4) * 128 + 8 * $urandom_range(7)));
+      void'(translate(base + values[i], 1, pa));
+      lines.push_back(pa >> 6);
+    end
+    set_indices(24, 8, values);
+    wr_hold.delete();
+    wr_hold[lines[0]] = 100;
+    u_axi.aw_log.delete();
+    u_axi.b_log.delete();
+    u_axi.log_events = 1;
+    push(mk_list(1, 3, 64, 64, 8, 0, 4, 0, 1, 0, 0, base, 0, 8, 24));
+    drain();
+    u_axi.log_events = 0;
+    if (u_axi.aw_log.size() != 4 || u_axi.b_log.size() != 4)
+      fail($sformatf("round %0d: %0d AWs and %0d Bs, expected 4 each", round, u_axi.aw_log.size(),
+                     u_axi.b_log.size()));
+    for (int k = 0; k < 4; k++) begin
+      if (u_axi.aw_log[k].line != lines[k])
+        fail($sformatf("round %0d: AW %0d is line %h, expected %h (element order)", round, k,
+                       u_axi.aw_log[k].line << 6, lines[k] << 6));
+      if (k > 0 && u_axi.aw_log[k].at <= u_axi.b_log[k-1].at)
+        fail($sformatf("round %0d: AW of line %0d at cycle %0d, before the B of line %0d at %0d",
+                       round, k, u_axi.aw_log[k].at, k - 1, u_axi.b_log[k-1].at));
+    end
+  end
+  wr_hold.delete();
+endtask
+
+// Design review R4, scatter form: a scatter trapped at element 0 and an
+// all-masked scatter send nothing, then a gather of the same bytes
+task automatic test_scatter_nothing();
+  longint unsigned hole = REGION_VA + 9 * PAGE;
+  longint unsigned values[$];
+  list_models();
+  map_page(hole >> 12, 0, 0, 0, 0, 0);
+  for (int i = 0; i < 16; i++) values.push_back(longint'(8 * $urandom_range(500)));
+  for (int n = 0; n < 16; n++) begin
+    longint unsigned base = region_addr(PAGE * (1 + $urandom_range(6)));
+    wait_ops_done();
+    values[0] = (n % 2 == 0) ? hole - base + 64'd8 : 64'd0;
+    set_indices(24, 8, values);
+    if (n % 2) set_arch(0, '0);
+    push(mk_list(1, 1 + 2 * (n % 4 / 2), 64, 64, 16, 0, 16, 0, n % 2 == 0, 0, 0, base, 0, 8, 24));
+    push(mk_list(0, 1, 64, 64, 16, 0, 16, 0, 1, 0, 0, base, 0, 16, 24));
+    push(mk_list(1, 2, 64, 64, 16, 0, 16, 0, 1, 0, 0, base, 64'd24, 8, 24));
+  end
+endtask
+
+// Design review R8, scatter form: a gather fills the page cache for a read-only
+// page, and a scatter to it must fault
+task automatic test_ro_scatter();
+  longint unsigned ro = REGION_VA + 6 * PAGE;
+  longint unsigned values[$];
+  list_models();
+  map_page(ro >> 12, region_ppn(ro >> 12), 1, 0);
+  redispatch_percent = 100;
+  for (int i = 0; i < 8; i++) values.push_back(longint'(8 * $urandom_range(400)));
+  set_indices(24, 8, values);
+  for (int n = 0; n < 16; n++) begin
+    push(mk_list(0, 1, 64, 64, 8, 0, 8, 0, 1, 0, 0, ro, 0, 8, 24));
+    push(mk_list(1, 1 + 2 * (n % 2), 64, 64, 8, 0, 8, 0, 1, 0, 0, ro, 0, 8, 24));
+    push(mk_list(1, 2, 32, 32, 8, 0, 8, 0, 1, 0, 0, ro - PAGE, 64'd40, 16, 24));
+  end
+  drain();
+  if (traps != 16) fail($sformatf("expected 16 store page faults, saw %0d traps", traps));
+endtask
+
+// Design review S3, strided form: a checked strided store keeps the pages of
+// its check when they are remapped without a fence before its commit
+task automatic test_strided_store_remap();
+  list_models();
+  for (int round = 0; round < 6; round++) begin
+    longint unsigned page = REGION_VA + longint'((2 + round * 3) * PAGE);
+    longint unsigned base = page + PAGE - 64'd200;
+    longint unsigned vpns[$];
+    longint unsigned new_ppns[$];
+    op_t st = mk_list(1, 2, 64, 64, 8, 0, 8, 0, 1, 0, 0, base, longint'(40 + round * 8), 8, 24);
+    wait_ops_done();
+    commit_hold = 1;
+    push(st);
+    while (!(rob.size() != 0 && rob[0].completed)) @(posedge clk);
+    if (rob[0].got.trap) fail("tb: the store to remap trapped");
+    vpns.push_back(base >> 12);
+    vpns.push_back((base >> 12) + 1);
+    tlb_log.delete();
+    log_tlb = 1;
+    foreach (vpns[j]) begin
+      new_ppns.push_back(REGION_PPN + 64'h3000 + longint'(round * 2 + j));
+      map_page(vpns[j], new_ppns[j]);
+    end
+    commit_hold = 0;
+    drain();
+    log_tlb = 0;
+    foreach (tlb_log[n])
+      foreach (vpns[j])
+        if (tlb_log[n].vpn == vpns[j])
+          fail($sformatf("TLB request for page %h of a checked strided store", vpns[j]));
+    foreach (new_ppns[j])
+      for (int l = 0; l < 64; l++)
+        if (axi_mem.exists((new_ppns[j] << 6) + longint'(l)))
+          fail($sformatf("write to line %h of the new frame",
+                         ((new_ppns[j] << 6) + longint'(l)) << 6));
+    map_region(page, 2);
+    drain();
+  end
+endtask
+
+// Random mixes of list ops with every built kind, kills, faults, read errors,
+// backpressure, held responses and TLB misses
+task automatic test_random_list(int ops, bit stores);
+  longint unsigned alias_va = REGION_VA + longint'(REGION_PAGES * PAGE);
+  only_built_kinds = 0;
+  map_region(REGION_VA, REGION_PAGES);
+  stress_models();
+  map_page(alias_va >> 12, region_ppn((REGION_VA >> 12) + 3));
+  map_page((alias_va >> 12) + 1, region_ppn((REGION_VA >> 12) + 10));
+  map_page((REGION_VA >> 12) + 7, 0, 0, 0, 0, 0);
+  map_page((REGION_VA >> 12) + 13, region_ppn((REGION_VA >> 12) + 13), 1, 1, 1);
+  map_page((REGION_VA >> 12) + 17, region_ppn((REGION_VA >> 12) + 17), 1, 0);
+  for (int n = 0; n < 8; n++) begin
+    longint unsigned pa;
+    void'(translate(region_addr($urandom_range(REGION_PAGES * PAGE - 1)), 0, pa));
+    if (pa != 0) rd_err[pa>>6] = 2'($urandom_range(2, 3));
+  end
+  u_axi.hold_percent = 2;
+  kill_per_mille = 10;
+  fill_index_block(20 * PAGE);
+  set_arch(0, random_vreg());
+  for (int n = 0; n < ops; n++) begin
+    op_t op;
+    if ($urandom_range(3) == 0) begin
+      op = random_op(REGION_VA, (REGION_PAGES + 2) * PAGE, 0);
+      if (!stores) op.store = 0;
+      if (op.umop == UMOP_FOF) op.store = 0;
+      op.avd = op.avd % 24;
+      if (op.avd % 8 + decode_spec(op).group_regs > 8) op.avd = op.avd & ~7;
+      if (!op.vm && !op.store && op.avd == 0) op.avd = 8;
+    end else op = random_list_op(REGION_VA, (REGION_PAGES + 2) * PAGE, stores);
+    push(op);
+  end
+endtask
+
+// Gather figures under the memory of the targets, with raw registers so that
+// many short ops can be in flight. Elements per cycle count the body elements
+// from the first AR to the last R.
+task automatic test_perf_gather(int kind, int lmul8, bit masked, int tlb_latency);
+  int blocks[$];
+  int index_base, mask_reg, ops, dest_regs, next_dest = 0, elements = 0;
+  int pages = (kind == 0) ? 272 : 16;
+  real target = (kind == 0) ? 0.85 : 2.5;
+  real figure;
+  string name;
+  only_built_kinds = 0;
+  map_region(REGION_VA, pages);
+  u_axi.rd_min_latency = 60;
+  u_axi.rd_max_latency = 60;
+  u_axi.wr_min_latency = 20;
+  u_axi.wr_max_latency = 20;
+  u_tlb.min_latency = tlb_latency;
+  u_tlb.max_latency = tlb_latency;
+  disp_gap_percent = 0;
+  commit_max_delay = 0;
+
+  // Physical blocks outside the architectural state: index, mask, destinations
+  for (int b = 0; b < NUM_BLOCKS; b++) if (block_refs[b] == 0) blocks.push_back(b);
+  index_base = blocks[0] * 8;
+  mask_reg = blocks[1] * 8;
+  dest_regs = (blocks.size() - 2) * 8;
+  for (int r = 0; r < 8; r++) begin
+    vreg_t v;
+    for (int i = 0; i < 8; i++) begin
+      longint unsigned offset;
+      // Random: 8-byte elements anywhere in 1 MiB. 8 in 2: lines L and L + 1
+      // alternate within every group of eight elements.
+      if (kind == 0) offset = longint'($urandom_range(1024 * 1024 / 8 - 1)) * 8;
+      else offset = longint'(r * 128 + (i % 2) * 64 + (i / 2) * 8);
+      v[i*64+:64] = offset;
+    end
+    vrf[index_base+r] = v;
+  end
+  vrf[mask_reg] = '1;
+  for (int i = 0; i < 512; i++) if ($urandom_range(3) == 0) vrf[mask_reg][i] = 0;
+
+  ops = (kind == 0) ? 40 : ((lmul8 == 8) ? 400 : 50);
+  u_axi.perf_clear();
+  for (int n = 0; n < ops; n++) begin
+    int group = (lmul8 == 64) ? 8 : 1;
+    longint unsigned base = REGION_VA + ((kind == 0) ? longint'(8 * $urandom_range(2000)) :
+                                         longint'((n % 24) * 1024));
+    op_t op = mk_list(0, 1, 64, 64, lmul8, 0, vlmax(64, lmul8), 0, !masked, 1, 1, base, 0, 0, 0);
+    op.raw = 1;
+    op.vs2 = index_base;
+    op.vmask = mask_reg;
+    op.vd = blocks[2+next_dest/8] * 8 + next_dest % 8;
+    next_dest = (next_dest + group) % dest_regs;
+    elements += op.vl;
+    push(op);
+  end
+  drain();
+  figure = real'(elements) / real'(u_axi.last_r - u_axi.first_ar + 1);
+  if (kind == 0) name = (tlb_latency == 2) ? "gather_random" : "gather_random_tlb4";
+  else name = $sformatf("gather_8in2_lmul%0d%s", lmul8 / 8, masked ? "_masked" : "");
+  if (kind == 0 && tlb_latency != 2) begin
+    $display("PERF %s %0.3f elements/cycle (reported beside gather_random)", name, figure);
+  end else begin
+    $display("PERF %s %0.3f target %0.2f", name, figure, target);
+    if (figure < target)
+      fail($sformatf("%s: %0.3f elements per cycle, target %0.2f", name, figure, target));
+  end
+endtask
+
+// Kill with 64 reads outstanding: cycles from s_kill_valid to the next accepted
+// op, from unit-stride loads or from one gather of 64 lines
+task automatic test_perf_kill(bit gather);
+  longint unsigned values[$];
+  int latency;
+  string name = gather ? "kill_to_accept_gather" : "kill_to_accept";
+  list_models();
+  u_axi.rd_min_latency = 300;
+  u_axi.rd_max_latency = 300;
+  u_tlb.min_latency = 2;
+  u_tlb.max_latency = 2;
+  redispatch_percent = 100;
+  for (int i = 0; i < 64; i++) values.push_back(longint'(i * 192 + 8 * $urandom_range(7)));
+  set_indices(24, 8, values);
+  for (int round = 0; round < 4; round++) begin
+    max_kill_latency = 0;
+    if (gather)
+      push(mk_list(0, 1, 64, 64, 64, 0, 64, 0, 1, 1, 1, region_addr(PAGE * round), 0, 8, 24));
+    else
+      for (int n = 0; n < 8; n++)
+        push(mk_op(0, UMOP_NORMAL, 64, 64, 64, 64, 0, 1, 1, 1, region_addr(n * 512 + round * 64),
+                   8 * (n % 3)));
+    wait_reads(64, 2000, "kill figure");
+    kill_request_seq = rob[0].seq;
+    while (kill_request_seq >= 0) @(posedge clk);
+    latency = 0;
+    while (max_kill_latency == 0) begin
+      @(posedge clk);
+      if (++latency > 50) fail("no op accepted within 50 cycles of the kill");
+    end
+    $display("PERF %s %0d cycles target 6", name, max_kill_latency);
+    if (max_kill_latency > 6)
+      fail($sformatf("op accepted %0d cycles after the kill, target 6", max_kill_latency));
+    wait_ops_done();
+  end
+endtask
+
 // Each test task has one call site, because Verilator inlines tasks at every call
 task automatic run_test(string name);
   int which = -1;
@@ -1377,6 +2123,41 @@ task automatic run_test(string name);
     "perf_vle64_misaligned": {which, arg0, arg1} = {32'd19, 32'd0, 32'd1};
     "perf_vse64_aligned": {which, arg0, arg1} = {32'd19, 32'd1, 32'd0};
     "perf_vse64_misaligned": {which, arg0, arg1} = {32'd19, 32'd1, 32'd1};
+    "strided_load": {which, arg0} = {32'd29, 32'd0};
+    "strided_store": {which, arg0} = {32'd29, 32'd1};
+    "indexed_load": {which, arg0} = {32'd30, 32'd0};
+    "indexed_store": {which, arg0} = {32'd30, 32'd1};
+    "segment_load": {which, arg0} = {32'd31, 32'd0};
+    "segment_store": {which, arg0} = {32'd31, 32'd1};
+    "fof_first": {which, arg0} = {32'd32, 32'd0};
+    "fof_last": {which, arg0} = {32'd32, 32'd1};
+    "gather_straddle_fault": which = 33;
+    "kill_last_beat_reuse": which = 34;
+    "seg8_vstart": which = 35;
+    "ordered_scatter_dup_gather": which = 36;
+    "gather_trap_vd_is_vs2": which = 37;
+    "contract_violation_expected": {which, arg0} = {32'd38, 32'd0};
+    "contract_war_expected": {which, arg0} = {32'd38, 32'd1};
+    "porta_contention": which = 39;
+    "ordered_gather_no_overtake": which = 40;
+    "ordered_scatter_b_wait": which = 41;
+    "scatter_nothing": which = 42;
+    "ro_scatter": which = 43;
+    "strided_store_remap": which = 44;
+    "random_gather": {which, arg0, arg1} = {32'd45, 32'd600, 32'd0};
+    "random_scatter": {which, arg0, arg1} = {32'd45, 32'd600, 32'd1};
+    "perf_gather_random": {which, arg0, arg1, arg2, arg3} = {32'd46, 32'd0, 32'd64, 32'd0, 32'd2};
+    "perf_gather_random_tlb4":
+    {which, arg0, arg1, arg2, arg3} = {32'd46, 32'd0, 32'd64, 32'd0, 32'd4};
+    "perf_gather_8in2_lmul1": {which, arg0, arg1, arg2, arg3} = {32'd46, 32'd1, 32'd8, 32'd0, 32'd2};
+    "perf_gather_8in2_lmul1_masked":
+    {which, arg0, arg1, arg2, arg3} = {32'd46, 32'd1, 32'd8, 32'd1, 32'd2};
+    "perf_gather_8in2_lmul8":
+    {which, arg0, arg1, arg2, arg3} = {32'd46, 32'd1, 32'd64, 32'd0, 32'd2};
+    "perf_gather_8in2_lmul8_masked":
+    {which, arg0, arg1, arg2, arg3} = {32'd46, 32'd1, 32'd64, 32'd1, 32'd2};
+    "perf_kill_64_reads": {which, arg0} = {32'd47, 32'd0};
+    "perf_kill_64_reads_gather": {which, arg0} = {32'd47, 32'd1};
     default: fail($sformatf("unknown test %s", name));
   endcase
   case (which)
@@ -1408,6 +2189,25 @@ task automatic run_test(string name);
     26: test_late_fault_after_timeout();
     27: test_kill_meets_completion();
     28: test_checked_load(arg0);
+    29: test_strided(arg0);
+    30: test_indexed(arg0);
+    31: test_segment(arg0);
+    32: test_fof_list(arg0);
+    33: test_gather_straddle_fault();
+    34: test_kill_last_beat_reuse();
+    35: test_seg8_vstart();
+    36: test_ordered_scatter_dup_gather();
+    37: test_gather_trap_vd_is_vs2();
+    38: test_contract_violation(arg0);
+    39: test_porta_contention();
+    40: test_ordered_gather_no_overtake();
+    41: test_ordered_scatter_b_wait();
+    42: test_scatter_nothing();
+    43: test_ro_scatter();
+    44: test_strided_store_remap();
+    45: test_random_list(arg0, arg1);
+    46: test_perf_gather(arg0, arg1, arg2, arg3);
+    47: test_perf_kill(arg0);
     default: test_perf(arg0, arg1);
   endcase
   drain();
