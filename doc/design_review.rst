@@ -19,12 +19,12 @@ First review
      - A ``vle64`` writes a group that a younger ``vluxei64`` uses as its index, or a younger load overwrites a group an older store has not captured yet. Holds compared memory only, so the gather used stale indices.
      - data corruption
      - Register dependences belong to vector issue, which renames onto 128 physical registers. The LSU's bound checker asserts the contract.
-     - Every top-level test renames in the core model. The expected-failure test of the contract checker is planned with the indexed ops.
+     - Every top-level test renames in the core model, and the bound checker ``ojv_lsu_chk`` asserts the contract in every run. The expected failures ``contract_violation_expected`` and ``contract_war_expected`` must stop on it.
    * - R2
      - An older gather's index read and a younger masked store's mask capture use VRF port A in one cycle; the data comes back with no owner. A store also wrote two images per cycle into one array.
      - data corruption
      - One port-A arbiter in the AGU with a two-cycle owner pipe. Index and mask images live in their own array, data slots in another, one write per cycle each.
-     - Masked loads and masked stores in the random tests meet on port A, counted by the AGU checker's contention cover point (``make coverage``). The gather and indexed-store contention test is planned with the indexed ops.
+     - Masked loads and masked stores in the random tests meet on port A, counted by the AGU checker's contention cover point (``make coverage``). ``porta_contention`` and ``random_scatter`` mix gathers with masked stores and scatters; they are known issues until those kinds are built.
    * - R3
      - Virtual pages 0x10000 and 0x50000 map one frame. A ``vse64`` to the first and a younger ``vle64`` from the second have disjoint virtual ranges, so the load read stale bytes.
      - wrong result
@@ -34,7 +34,7 @@ First review
      - A store trapped at element 0, or with an all-zero mask, sends no write and so gets no B. It kept its op-table entry and slots and later loads hung.
      - deadlock
      - A store leaves the op table when its perform pass has ended and it has no write in flight, and its slots are freed at pass end at the latest.
-     - top-level test ``store_nothing`` (stores trapped at their first element and all-masked stores, each followed by a load and a store to the same bytes); the scatter form is planned with the indexed ops
+     - top-level test ``store_nothing`` (stores trapped at their first element and all-masked stores, each followed by a load and a store to the same bytes); the scatter form ``scatter_nothing`` is a known issue until scatters are built
    * - R5
      - An LMUL-8 ``vle64`` stream at base 64m + 8 took two VRF writes per line; ``vse64`` at that base held op k+1's first line for op k's B on the shared line.
      - target missed
@@ -44,22 +44,22 @@ First review
      - ``vluxei64`` at LMUL 1 paid the two-cycle VRF read and the scheduling per op: 2.0 elements per cycle against 2.5.
      - target missed
      - ord names the next op during the current pass and the AGU prefetches its mask and first index register.
-     - planned with the indexed ops (8-in-2 gather at LMUL 1 and 8, masked and unmasked)
+     - ``perf_gather_8in2_lmul1``, ``perf_gather_8in2_lmul1_masked``, ``perf_gather_8in2_lmul8``, ``perf_gather_8in2_lmul8_masked``, known issues until gathers are built
    * - R7
      - A kill in the same cycle as the killed op's last beat: the beat was queued, missed the one-cycle kill and was applied after the tag was reused. A late beat after a watchdog timeout did the same. A kill also needed 64 reads of a one-port RAM.
      - data corruption
      - Per-ID tag and discard bit in flops. A kill sets the discard bit of every unfreed ID of a killed tag, including an AR waiting for ARREADY, and wb gates writes and counts on it.
-     - rtrk unit test (kill in the cycle of the last beat); top-level tests ``kill_last_beat``, ``kill_inflight`` and ``kill_arready_low``; the timeout case is planned with the watchdog
+     - rtrk unit test (kill in the cycle of the last beat); top-level tests ``kill_last_beat``, ``kill_inflight`` and ``kill_arready_low``, and the gather form ``kill_last_beat_reuse`` (a known issue until gathers are built); the timeout case is planned with the watchdog
    * - R8
      - A load fills the page cache for a read-only page, and a younger store hits that entry and writes without a permission check.
      - data corruption
      - Each page-cache entry records whether a store request filled it; a store lookup hits only such an entry.
-     - top-level test ``ro_store``
+     - top-level test ``ro_store``; the scatter form ``ro_scatter`` is a known issue until scatters are built
    * - R9
      - A random gather needs about 0.82 TLB requests per cycle. With credits returned a cycle late, a 4-cycle TLB gives only 0.80.
      - target missed (minor)
      - A credit is reused in the cycle its reply arrives. The target runs use a 2-cycle TLB.
-     - planned with the indexed ops (random gather target, with a 4-cycle TLB run beside it)
+     - ``perf_gather_random`` and ``perf_gather_random_tlb4``, known issues until gathers are built
 
 Second review
 -------------
@@ -82,17 +82,17 @@ Second review
      - ``vluxei64.v v8, (x10), v8`` traps at element 3 after elements 4 to 7 were written, so the resumed instruction reads loaded data as indices.
      - wrong result
      - Vector issue passes the previous physical destination group on ``s_disp_vdold`` and keeps it until commit. Before an indexed load reports a trap at e, wb restores the destination elements at and above e from that group.
-     - planned with the indexed ops (gather with vd equal to vs2, trapping at element 3, then resumed)
+     - ``gather_trap_vd_is_vs2`` (trap at element 3, then resumed), a known issue until gathers are built; the reference model requires the restored values above every indexed-load trap
    * - S3
      - A committed strided store is translated again at perform time; after an eviction and a page-table change the new walk faults or returns another frame.
      - data corruption
      - A store never translates again after its check. Contiguous stores keep their two physical pages in ord. Strided and indexed stores will keep the pages found by their check pass in a page list reserved per store.
-     - top-level test ``store_remap_before_perform`` for contiguous stores; the strided form is planned
+     - top-level test ``store_remap_before_perform`` for contiguous stores; the strided form ``strided_store_remap`` is a known issue until strided stores are built
    * - S4
      - An ordered indexed store writes data to line A and a flag to line B; the two writes have different AXI IDs and may be performed in either order.
      - ordering
      - For ordered indexed ops each line is issued only after the previous line's R or B has arrived.
-     - planned with the indexed ops (ordered scatter with a delayed first B; the second AW must wait)
+     - ``ordered_scatter_b_wait`` (first B held, each AW after the B before) and ``ordered_gather_no_overtake`` (first R held, each AR after the R before), known issues until ordered indexed ops are built
    * - S5
      - A killed load's TLB request is still outstanding when a fence is accepted; the late reply refills the page cache with a translation from before the fence.
      - data corruption

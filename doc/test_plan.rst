@@ -3,7 +3,7 @@ Test plan
 
 The block is verified at three levels. Bound checkers (``dv/chk/``) carry concurrent assertions on every handshake, queue and unit invariant and run in every simulation. The hardest units have testbenches of their own (``dv/unit/``). The top-level testbench (``dv/tb/``) drives ``ojv_lsu`` through models of the core, the VRF, the TLB, the AXI memory and the APB master, and checks every completion, every VRF write and the final memory against a transaction-level reference model written from the Interface specification. All runs use fixed seeds and start from random initial state.
 
-``make test`` runs the unit testbenches and then every line of ``dv/tests/list.txt``. It then builds the top-level testbench a second time with the synthesis file list (``rtl/ojv_lsu_syn.f``) and the register-file macro models of ``syn/``, in its own build folder, and runs the lines of ``dv/tests/list_macros.txt`` on it (one seed of ``random``). A test named in ``dv/tests/known_issues.txt`` is reported but does not fail the run; when it starts to pass, the run fails until the list is updated.
+``make test`` runs the unit testbenches and then every line of ``dv/tests/list.txt``. It then builds the top-level testbench a second time with the synthesis file list (``rtl/ojv_lsu_syn.f``) and the register-file macro models of ``syn/``, in its own build folder, and runs the lines of ``dv/tests/list_macros.txt`` on it (one seed of ``random``). A test named in ``dv/tests/known_issues.txt`` is reported but does not fail the run; when it starts to pass, the run fails until the list is updated. A test named in ``dv/tests/expected_failures.txt`` must stop on a checker error that contains the text given there; it passes only then, and ``make coverage`` leaves it out.
 
 Top-level checks
 ----------------
@@ -14,6 +14,9 @@ Every top-level test checks, whatever its stimulus:
 - each load's destination group at commit, byte by byte, with the freedom the specification gives above a trap element;
 - that every byte of a live load's group is written at most once, that prestart bytes are never written, and that a killed load writes nothing from the cycle after its kill;
 - AXI rules: single 64-byte beats, no read ID reused before its beat, no write before the store's commit, strobes only on bytes the model writes, no two writes in flight with a common strobed byte of one line;
+- that every store byte reaches AXI once per element that writes it at most, in element order, and that the last write of a byte carries the highest element's value (a write may skip lower elements that one line merged, never the highest);
+- that a byte of a load's group is written twice only by the restore of a trapping indexed load, and only at or above its trap element, where the group must then hold the ``s_disp_vdold`` values;
+- the register contract of vector issue, asserted by the bound checker ``ojv_lsu_chk`` at the dispatch port: no op reads a register that a load in the LSU has yet to write, and no load writes a register that another op in the LSU has yet to read, that another load writes, or that an uncommitted load keeps as its old group;
 - the final memory against the model after the test has drained;
 - a cycle watchdog, so a hang is a failure.
 
@@ -73,6 +76,77 @@ Tests
      - the stream targets under a 60-cycle read latency, a 20-cycle write response, no backpressure and a 2-cycle TLB
    * - ``read_timeout``, ``late_fault_after_timeout``
      - a read held past the watchdog limit, alone and before a page fault on a later line; known issues until the watchdog is built
+   * - ``perf_kill_64_reads``
+     - eight LMUL-8 ``vle64`` loads with 64 reads outstanding under a 300-cycle read latency are killed; the cycles from ``s_kill_valid`` to the next accepted op are printed and must be 6 at most
+
+Strided, indexed and segment ops
+--------------------------------
+
+These tests set the reference model to the full decode of the Interface specification. Until the strided, indexed and segment kinds are built they complete as illegal instructions, so each test below is listed in ``dv/tests/known_issues.txt`` with that reason, except the two expected failures and ``perf_kill_64_reads``. Indices are set in the architectural registers v24 to v31 before the ops are dispatched, so the core model renames around them like any other source.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it drives
+   * - ``strided_load``, ``strided_store``
+     - strides that are positive, negative, zero, past a line and about a page, at every EEW with SEW equal or different, LMUL 1 to 4, masked and unmasked, every policy, bases close below a page boundary and off element alignment, so that elements split at line and page boundaries
+   * - ``indexed_load``, ``indexed_store``
+     - unordered and ordered ops with 8-, 16-, 32- and 64-bit indices at every SEW and LMUL; indices with the top bit set (zero-extended, including one that lands 2 GiB above the base), 64-bit indices that wrap below the base, and elements split at line and page boundaries
+   * - ``segment_load``, ``segment_store``
+     - 2 to 8 fields in unit-stride, strided (also with negative and overlapping strides) and indexed form, masked and unmasked, every policy, sometimes from vstart > 0
+   * - ``fof_first``, ``fof_last``
+     - fault-only-first segment loads of 2 to 8 fields where segment 0, or the last segment, has a field on an unmapped page, also masked and off alignment: a trap at 0, or done with vl trimmed to the last segment. RVV 1.0 has no fault-only-first gather, so the segment form is the list op with this corner case.
+   * - ``gather_straddle_fault``
+     - a 64-bit gathered element straddles into an unmapped page; the trap binds to it (also when a lower masked-off element sits on that page), lower elements are loaded, and the group at and above it holds the old values
+   * - ``gather_trap_vd_is_vs2``
+     - ``vluxei`` and ``vloxei`` with vd equal to vs2 (64- and 32-bit) trap at element 3; the indices at and above 3 are restored, the page is mapped, and the op resumed from vstart 3 gives the values at the original indices (design review S2)
+   * - ``seg8_vstart``
+     - nf = 8 segment loads in every form resumed from a random nonzero vstart; prestart bytes are never written
+   * - ``kill_last_beat_reuse``
+     - a two-line gather killed one cycle before, in and after the cycle of its last R beat; the killed tag is dispatched again within 6 cycles
+   * - ``ordered_gather_no_overtake``
+     - a ``vloxei64`` over four lines whose first R beat is held 150 cycles: ARs go in element order and each comes after the R of the line before (design review S4)
+   * - ``ordered_scatter_b_wait``
+     - the same with ``vsoxei64`` and the first B held: each AW comes after the B of the line before (S4)
+   * - ``ordered_scatter_dup_gather``
+     - ``vsoxei64`` whose sixteen elements fall on three lines in turn with repeated addresses, then ``vluxei64`` of the same lines: memory and the gather hold the highest element's value
+   * - ``porta_contention``
+     - masked gathers back to back with masked unit-stride stores and masked scatters, so that index reads and mask and index captures meet on VRF port A (design review R2)
+   * - ``scatter_nothing``
+     - scatters trapped at element 0 and all-masked scatters, each followed by a gather and a strided store of the same bytes (R4)
+   * - ``ro_scatter``
+     - a gather fills the page cache for a read-only page, and a scatter to it must fault (R8)
+   * - ``strided_store_remap``
+     - a completed strided store across two pages whose pages are remapped without a fence before its commit writes the frames of its check and asks the TLB nothing (S3)
+   * - ``random_gather``, ``random_scatter``
+     - 600 random ops each, three quarters strided, indexed and segment ops of every form and one quarter built kinds, under backpressure, random TLB latency and misses, faulting, access-fault and read-only pages, SLVERR and DECERR lines, held responses and kills; ``random_gather`` has loads only, ``random_scatter`` stores as well
+   * - ``contract_violation_expected``, ``contract_war_expected``
+     - expected failures: a gather uses as its index a group that a load in flight still writes, and a load overwrites a group an older store has not read yet; each must stop on the register-contract checker (R1)
+
+The gather figures run under a 60-cycle read latency, a 20-cycle write response, no backpressure and a 2-cycle TLB, with a core that commits each op as soon as it is done. So that many short ops can be in flight, they name physical registers directly and are checked against the model at commit. Elements per cycle count the body elements (vl, masked-off ones included) from the first AR to the last R.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Ops
+     - Target
+   * - ``perf_gather_random``
+     - 40 ``vluxei64`` at LMUL 8 with 8-byte aligned random indices over 1 MiB
+     - 0.85 elements/cycle
+   * - ``perf_gather_random_tlb4``
+     - the same with a 4-cycle TLB, reported beside it
+     - none
+   * - ``perf_gather_8in2_lmul1``, ``perf_gather_8in2_lmul1_masked``
+     - 400 ``vluxei64`` at LMUL 1 whose eight elements alternate between two lines, unmasked and with a quarter of the mask bits clear
+     - 2.5 elements/cycle
+   * - ``perf_gather_8in2_lmul8``, ``perf_gather_8in2_lmul8_masked``
+     - 50 ``vluxei64`` at LMUL 8, every eight elements in two lines
+     - 2.5 elements/cycle
+   * - ``perf_kill_64_reads_gather``
+     - one ``vluxei64`` of 64 lines under a 300-cycle read latency, killed with its 64 reads outstanding
+     - 6 cycles from kill to the next accepted op
 
 Seeds 101 to 130 of ``random``, ``random_faults``, ``random_kills`` and ``reset_traffic`` were run once outside CI, and all 120 runs passed.
 
@@ -83,12 +157,7 @@ Planned
 
 These cases belong to parts that are not built yet. Each is written down here so that it lands with its part.
 
-- Strided, indexed and segment ops of every form, against the same reference model, and the 8-in-2 and random gather targets with a 4-cycle TLB run beside them.
-- A gather with vd equal to vs2 trapping at element 3, then resumed (design review S2).
-- An ordered indexed store whose first write's B is held: the second AW must wait (S4).
 - A read timeout whose error waits behind a long wb job while the late beat arrives (S6).
-- The register-contract checker firing on a bad dispatch sequence, run as an expected failure (R1).
-- Port-A contention between a gather and a masked or indexed store (R2).
 - SECDED errors in every array, the write watchdog and the corrected-error counters.
 
 Cover points

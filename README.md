@@ -78,15 +78,16 @@ runs, in order:
 | LMUL-8 `vle64` stream, base 64m + 8 | 0.9 lines/cycle | 0.927 | `make test` (`perf_vle64_misaligned`) |
 | LMUL-8 `vse64` stream, line-aligned base | 0.9 lines/cycle | 0.961 | `make test` (`perf_vse64_aligned`) |
 | LMUL-8 `vse64` stream, base 64m + 8 | 0.9 lines/cycle | 0.977 | `make test` (`perf_vse64_misaligned`) |
+| Kill with 64 reads outstanding to the next accepted op (unit-stride loads) | 6 cycles | 1 | `make test` (`perf_kill_64_reads`) |
 | Coverage of the RTL, line / branch | 90% | 100.0% / 99.1% | `make coverage` |
 
 The streams run 96 ops under a 60-cycle read latency, a 20-cycle write response, no backpressure, a TLB that answers in 2 cycles and a core that commits each op as soon as it is done. Lines per cycle count the R (or W) beats from the first AR (or AW) to the last R (or B).
 
-The gather targets and the kill-to-dispatch figure under 64 outstanding reads are not measured yet, because indexed ops are not built. Synthesis has not been run.
+The gather targets, and the kill figure with the 64 reads coming from one gather, are not measured yet, because indexed ops are not built. Synthesis has not been run.
 
 ## Known issues
 
-- Strided, indexed and segment accesses are not built; they complete as illegal instructions. The gather throughput targets are therefore not measured.
+- Strided, indexed and segment accesses are not built; they complete as illegal instructions. The gather throughput targets are therefore not measured. The tests of these kinds (see the Test plan) are written against the Interface specification and listed in `dv/tests/known_issues.txt` until the kinds land.
 - The read watchdog, the write watchdog, SECDED on the reassembly and store buffers, and the corrected-error counters are not built. The tests `read_timeout` and `late_fault_after_timeout` fail for this reason and are listed in `dv/tests/known_issues.txt`.
 - A contiguous load that is checked against an older store translates its pages again in its pass, so a page-table change between the check and the pass is seen without a fence. The tests `load_remap_after_check` and `load_fault_at_check_then_mapped` fail for this reason and are listed in `dv/tests/known_issues.txt`.
 - The formal proofs are bounded (depths 12 to 26 at VLEN 128, four read IDs and four tags) and cover only the read tracker and writeback.
