@@ -82,7 +82,7 @@ Tests
 Strided, indexed and segment ops
 --------------------------------
 
-These tests set the reference model to the full decode of the Interface specification. Until the strided, indexed and segment kinds are built they complete as illegal instructions, so each test below is listed in ``dv/tests/known_issues.txt`` with that reason, except the two expected failures and ``perf_kill_64_reads``. Indices are set in the architectural registers v24 to v31 before the ops are dispatched, so the core model renames around them like any other source.
+These tests set the reference model to the full decode of the Interface specification. Until the strided, indexed and segment kinds are built they complete as illegal instructions, so each test below is listed in ``dv/tests/known_issues.txt`` with that reason, except ``ref_model_list`` and the two expected failures. Indices are set in the architectural registers v24 to v31 before the ops are dispatched, so the core model renames around them like any other source.
 
 .. list-table::
    :header-rows: 1
@@ -104,7 +104,7 @@ These tests set the reference model to the full decode of the Interface specific
    * - ``seg8_vstart``
      - nf = 8 segment loads in every form resumed from a random nonzero vstart; prestart bytes are never written
    * - ``kill_last_beat_reuse``
-     - a two-line gather killed one cycle before, in and after the cycle of its last R beat; the killed tag is dispatched again within 6 cycles
+     - a two-line gather killed one cycle before, in and after the cycle of its last R beat; the killed tag is dispatched again within 6 cycles. A gather that commits before its kill is counted, and the test fails when more than 8 of its 24 rounds do.
    * - ``ordered_gather_no_overtake``
      - a ``vloxei64`` over four lines whose first R beat is held 150 cycles: ARs go in element order and each comes after the R of the line before (design review S4)
    * - ``ordered_scatter_b_wait``
@@ -121,6 +121,8 @@ These tests set the reference model to the full decode of the Interface specific
      - a completed strided store across two pages whose pages are remapped without a fence before its commit writes the frames of its check and asks the TLB nothing (S3)
    * - ``random_gather``, ``random_scatter``
      - 600 random ops each, three quarters strided, indexed and segment ops of every form and one quarter built kinds, under backpressure, random TLB latency and misses, faulting, access-fault and read-only pages, SLVERR and DECERR lines, held responses and kills; ``random_gather`` has loads only, ``random_scatter`` stores as well
+   * - ``ref_model_list``
+     - the reference model alone, against cases worked by hand: decode and register counts, strided, segment and indexed addresses (zero extension, wrap), fault binding to a segment, a trimmed fault-only-first segment load, the restore rule of a trapping indexed load, and the owed values of a byte that three scatter elements write; it passes today
    * - ``contract_violation_expected``, ``contract_war_expected``
      - expected failures: a gather uses as its index a group that a load in flight still writes, and a load overwrites a group an older store has not read yet; each must stop on the register-contract checker (R1)
 

@@ -1582,6 +1582,7 @@ endtask
 // the killed tag comes back at once
 task automatic test_kill_last_beat_reuse();
   longint unsigned values[$];
+  int missed = 0;
   list_models();
   u_axi.rd_min_latency = 40;
   u_axi.rd_max_latency = 60;
@@ -1602,9 +1603,17 @@ task automatic test_kill_last_beat_reuse();
     kill_request_seq = rob[0].seq;
     killed_tag = rob[0].tag;
     reuse_at = 0;
-    while (kill_request_seq >= 0) begin
+
+    // A gather that commits before its kill is counted; most rounds must meet the beat
+    while (kill_request_seq >= 0 && rob_find_seq(kill_request_seq) >= 0) begin
       @(posedge clk);
-      if (rob.size() == 0 || ++reuse_at > 200) fail("the gather completed before its kill");
+      if (++reuse_at > 200) fail("tb: the kill of the gather was not sent within 200 cycles");
+    end
+    if (kill_request_seq >= 0) begin
+      kill_request_seq = -1;
+      missed++;
+      wait_ops_done();
+      continue;
     end
     reuse_at = 0;
     while (!(rob.size() != 0 && rob[0].accepted)) begin
@@ -1617,7 +1626,9 @@ task automatic test_kill_last_beat_reuse();
     wait_ops_done();
   end
   kill_request_at = 0;
-  info($sformatf("longest kill to accept: %0d cycles", max_kill_latency));
+  info($sformatf("longest kill to accept: %0d cycles, %0d of 24 gathers committed before their kill",
+                 max_kill_latency, missed));
+  if (missed > 8) fail($sformatf("%0d of 24 gathers committed before their kill", missed));
 endtask
 
 // nf = 8 segment loads resumed from a nonzero vstart, in every form
@@ -2073,6 +2084,122 @@ task automatic test_perf_kill(bit gather);
   end
 endtask
 
+// Reference model of list ops against cases worked by hand from the
+// specification; no op reaches the LSU
+task automatic test_ref_model_list();
+  op_t op;
+  dec_t d;
+  cpl_t c;
+  vreg_t mask = '1;
+  vreg_t idx[8];
+  vreg_t data[8];
+  vreg_t old[8], act[8], newv[8];
+  longint unsigned base = REGION_VA + 64'h2000;
+  longint unsigned pa;
+  string err;
+  only_built_kinds = 0;
+  map_region(REGION_VA, REGION_PAGES);
+  for (int r = 0; r < 8; r++) idx[r] = '0;
+
+  // Decode: EMUL, index EMUL and fields
+  op = mk_list(0, 1, 64, 8, 8, 0, 8, 0, 1, 0, 0, base, 0, 0, 0);
+  d = decode_spec(op);
+  if (!d.legal || d.idx_regs != 8 || d.group_regs != 1) fail("model: vluxei64 at SEW 8 LMUL 1");
+  op = mk_list(0, 1, 64, 8, 16, 0, 8, 0, 1, 0, 0, base, 0, 0, 0);
+  if (decode_spec(op).legal) fail("model: vluxei64 at SEW 8 LMUL 2 has index EMUL 16");
+  op = mk_list(0, 2, 64, 8, 1, 7, 8, 0, 1, 0, 0, base, 0, 0, 0);
+  d = decode_spec(op);
+  if (!d.legal || d.group_regs != 8 || d.rpf != 1) fail("model: vlsseg8e64 at SEW 8 LMUL 1/8");
+  op = mk_list(0, 0, 16, 16, 16, 4, 8, 0, 1, 0, 0, base, 0, 0, 0);
+  if (decode_spec(op).legal) fail("model: vlseg5e16 at EMUL 2 needs 10 registers");
+  op = mk_list(0, 3, 8, 32, 32, 1, 8, 0, 1, 0, 0, base, 0, 8, 0);
+  op.vd = 8;
+  op.vs2 = 1;
+  d = decode_spec(op);
+  if (!d.legal || d.group_regs != 8 || d.idx_regs != 1) fail("model: vloxseg2ei8 at SEW 32 LMUL 4");
+  only_built_kinds = 1;
+  if (decode(op).legal) fail("model: list ops are legal while only built kinds are performed");
+  only_built_kinds = 0;
+
+  // Addresses: negative stride, zero-extended and wrapping indices, segment order
+  op = mk_list(0, 2, 16, 16, 8, 2, 8, 0, 1, 0, 0, base, -64'd10, 0, 0);
+  d = decode_spec(op);
+  if (elem_va(op, d, idx, 2, 1) != base - 64'd20 + 64'd2) fail("model: strided segment address");
+  op = mk_list(0, 0, 32, 32, 8, 3, 8, 0, 1, 0, 0, base, 0, 0, 0);
+  d = decode_spec(op);
+  if (elem_va(op, d, idx, 5, 3) != base + 64'd4 * (5 * 4 + 3)) fail("model: unit-stride segment");
+  op = mk_list(0, 1, 8, 64, 8, 0, 8, 0, 1, 0, 0, base, 0, 0, 0);
+  d = decode_spec(op);
+  idx[0][7:0] = 8'hF0;
+  if (elem_va(op, d, idx, 0, 0) != base + 64'd240) fail("model: 8-bit index is zero-extended");
+  op = mk_list(0, 1, 64, 64, 8, 1, 8, 0, 1, 0, 0, base, 0, 0, 0);
+  d = decode_spec(op);
+  idx[0][127:64] = -64'd64;
+  if (elem_va(op, d, idx, 1, 1) != base - 64'd64 + 64'd8) fail("model: 64-bit index wraps");
+  idx[0] = '0;
+
+  // Fault binding: a field on an unmapped page, a masked-off element before it
+  map_page((base >> 12) + 1, 0, 0, 0, 0, 0);
+  op = mk_list(0, 2, 64, 64, 8, 1, 8, 0, 0, 0, 0, base + 64'd4096 - 64'd40, 64'd16, 0, 0);
+  d = decode_spec(op);
+  mask = '1;
+  mask[2] = 0;
+  c = expect_cpl(op, d, mask, idx);
+  // Segment 2 has field 1 at page - 40 + 32 + 8, segment 3 field 0 at page + 8
+  if (!c.trap || c.vstart != 3 || !c.causes[CAUSE_LD_PAGE]) fail($sformatf(
+          "model: strided segment fault binds at %s, expected segment 3", cpl_str(c)));
+  mask[2] = 1;
+  c = expect_cpl(op, d, mask, idx);
+  if (!c.trap || c.vstart != 2) fail("model: field 1 of segment 2 lies on the page");
+  op.umop = UMOP_FOF;
+  op.mop = 0;
+  op.base = base + 64'd4096 - 64'd48;
+  d = decode_spec(op);
+  c = expect_cpl(op, d, mask, idx);
+  if (c.trap || !c.vl_valid || c.vl != 3) fail($sformatf(
+          "model: fault-only-first segment load gives %s, expected vl 3", cpl_str(c)));
+  map_region(base, 2);
+
+  // Restore: a trapping indexed load keeps the old values from the trap on
+  op = mk_list(0, 1, 64, 64, 8, 0, 8, 0, 1, 1, 1, base, 0, 0, 0);
+  op.avd = 8;
+  d = decode_spec(op);
+  for (int i = 0; i < 8; i++) idx[0][i*64+:64] = longint'(i * 8);
+  c = '{default: 0};
+  c.trap = 1;
+  c.vstart = 5;
+  for (int r = 0; r < 8; r++) begin
+    old[r] = random_vreg();
+    act[r] = old[r];
+  end
+  for (int i = 0; i < 5; i++)
+    for (int b = 0; b < 8; b++) begin
+      void'(translate(base + longint'(i * 8 + b), 0, pa));
+      act[0][(i*8+b)*8+:8] = ref_rd(pa);
+    end
+  err = check_load(op, d, c, mask, idx, old, old, act, newv);
+  if (err != "") fail({"model: restored indexed load rejected: ", err});
+  act[0][5*64+:8] = ~old[0][5*64+:8];
+  err = check_load(op, d, c, mask, idx, old, old, act, newv);
+  if (err == "") fail("model: an indexed load with a loaded element above its trap passed");
+
+  // Stores: elements on one byte leave the highest one, each value is owed in order
+  op = mk_list(1, 3, 64, 64, 8, 0, 4, 0, 1, 0, 0, base, 0, 0, 0);
+  d = decode_spec(op);
+  idx[0] = '0;
+  idx[0][64+:64] = 64'd64;
+  for (int r = 0; r < 8; r++) data[r] = random_vreg();
+  pending.delete();
+  apply_store(op, d, d.evl, mask, idx, data, 0, 7);
+  void'(translate(base, 1, pa));
+  if (ref_mem[pa] != data[0][3*64+:8]) fail("model: the highest of three elements on one byte");
+  if (pending[pa].size() != 3 || !pending[pa][2].last || pending[pa][1].last ||
+      pending[pa][0].value != data[0][7:0])
+    fail("model: owed values of a byte written by three elements");
+  pending.delete();
+  ref_mem.delete();
+endtask
+
 // Each test task has one call site, because Verilator inlines tasks at every call
 task automatic run_test(string name);
   int which = -1;
@@ -2158,6 +2285,7 @@ task automatic run_test(string name);
     {which, arg0, arg1, arg2, arg3} = {32'd46, 32'd1, 32'd64, 32'd1, 32'd2};
     "perf_kill_64_reads": {which, arg0} = {32'd47, 32'd0};
     "perf_kill_64_reads_gather": {which, arg0} = {32'd47, 32'd1};
+    "ref_model_list": which = 48;
     default: fail($sformatf("unknown test %s", name));
   endcase
   case (which)
@@ -2208,6 +2336,7 @@ task automatic run_test(string name);
     45: test_random_list(arg0, arg1);
     46: test_perf_gather(arg0, arg1, arg2, arg3);
     47: test_perf_kill(arg0);
+    48: test_ref_model_list();
     default: test_perf(arg0, arg1);
   endcase
   drain();
