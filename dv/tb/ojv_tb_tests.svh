@@ -2240,6 +2240,16 @@ task automatic run_test(string name);
     "kill_meets_completion": which = 27;
     "load_remap_after_check": {which, arg0} = {32'd28, 32'd0};
     "load_fault_at_check_then_mapped": {which, arg0} = {32'd28, 32'd1};
+    "pm_g1_ordered_timeout_next_ar": which = 60;
+    "pm_g2_ordered_kill_reuse": which = 61;
+    "pm_g3_checked_fault_only_active": which = 62;
+    "pm_g5_restore_with_fill": which = 63;
+    "pm_g6_restore_info_cleared": which = 64;
+    "pm_g7_cpl_after_restore_write": which = 65;
+    "pm_g8_killed_restore_reuse": which = 66;
+    "pm_g9_list_beat_in_kill_window": which = 67;
+    "pm_g10_younger_store_no_hold": which = 68;
+    "pm_g11_list_waits_committed_store": which = 69;
     "random": {which, arg0, arg1, arg2, arg3} = {32'd17, 32'd2000, 32'd0, 32'd0, 32'd1};
     "random_faults": {which, arg0, arg1, arg2, arg3} = {32'd17, 32'd2000, 32'd1, 32'd0, 32'd1};
     "random_kills": {which, arg0, arg1, arg2, arg3} = {32'd17, 32'd2000, 32'd1, 32'd1, 32'd1};
@@ -2317,6 +2327,16 @@ task automatic run_test(string name);
     26: test_late_fault_after_timeout();
     27: test_kill_meets_completion();
     28: test_checked_load(arg0);
+    60: test_pm_g1_ordered_timeout_next_ar();
+    61: test_pm_g2_ordered_kill_reuse();
+    62: test_pm_g3_checked_fault_only_active();
+    63: test_pm_g5_restore_with_fill();
+    64: test_pm_g6_restore_info_cleared();
+    65: test_pm_g7_cpl_after_restore_write();
+    66: test_pm_g8_killed_restore_reuse();
+    67: test_pm_g9_list_beat_in_kill_window();
+    68: test_pm_g10_younger_store_no_hold();
+    69: test_pm_g11_list_waits_committed_store();
     29: test_strided(arg0);
     30: test_indexed(arg0);
     31: test_segment(arg0);
@@ -2341,4 +2361,629 @@ task automatic run_test(string name);
   endcase
   drain();
   final_checks();
+endtask
+
+// ---------------------------------------------------------------------------
+// Cases from the gather model
+// ---------------------------------------------------------------------------
+
+typedef struct {
+  int reg_num;
+  int tag;
+  longint unsigned at;
+} pm_event_t;
+
+bit pm_log = 0;
+longint unsigned pm_cycle = 0;
+pm_event_t pm_vrfw_log[$];
+pm_event_t pm_vrfa_log[$];
+pm_event_t pm_cpl_log[$];
+pm_event_t pm_kill_log[$];
+
+// Own cycle count, so that every logged port event uses one clock
+always @(posedge clk) begin
+  pm_cycle++;
+  if (pm_log && rst_n) begin
+    if (m_vrfw_valid) pm_vrfw_log.push_back('{reg_num: m_vrfw_reg, tag: -1, at: pm_cycle});
+    if (m_vrfa_valid) pm_vrfa_log.push_back('{reg_num: m_vrfa_reg, tag: -1, at: pm_cycle});
+    if (m_cpl_valid) pm_cpl_log.push_back('{reg_num: -1, tag: m_cpl_tag, at: pm_cycle});
+    if (s_kill_valid) pm_kill_log.push_back('{reg_num: -1, tag: s_kill_tag, at: pm_cycle});
+  end
+end
+
+function automatic void pm_log_start();
+  pm_vrfw_log.delete();
+  pm_vrfa_log.delete();
+  pm_cpl_log.delete();
+  pm_kill_log.delete();
+  u_axi.ar_log.delete();
+  u_axi.r_log.delete();
+  u_axi.aw_log.delete();
+  u_axi.b_log.delete();
+  pm_log = 1;
+  u_axi.log_events = 1;
+endfunction
+
+function automatic void pm_log_stop();
+  pm_log = 0;
+  u_axi.log_events = 0;
+endfunction
+
+function automatic longint unsigned pm_line(longint unsigned va, bit store = 0);
+  longint unsigned pa;
+  if (translate(va, store, pa) != TLB_OK) fail($sformatf("tb: address %h is not mapped", va));
+  return pa >> 6;
+endfunction
+
+// Ordered reads go one at a time: every AR after the first comes no earlier
+// than the R beats of all ARs before it
+function automatic void pm_check_ordered_reads(string what);
+  foreach (u_axi.ar_log[k]) begin
+    int beats = 0;
+    foreach (u_axi.r_log[j]) if (u_axi.r_log[j].at <= u_axi.ar_log[k].at) beats++;
+    if (beats < k)
+      fail($sformatf("%s: AR %0d (line %h) at cycle %0d with only %0d of the %0d earlier reads answered",
+                     what, k, u_axi.ar_log[k].line << 6, u_axi.ar_log[k].at, beats, k));
+  end
+endfunction
+
+function automatic longint unsigned pm_first_b(longint unsigned line);
+  foreach (u_axi.b_log[n]) if (u_axi.b_log[n].line == line) return u_axi.b_log[n].at;
+  return 0;
+endfunction
+
+function automatic void pm_check_no_ar_before(longint unsigned line, longint unsigned at,
+                                              string what);
+  foreach (u_axi.ar_log[n])
+    if (u_axi.ar_log[n].line == line && u_axi.ar_log[n].at < at)
+      fail($sformatf("%s: AR of line %h at cycle %0d, before the store's B at cycle %0d", what,
+                     line << 6, u_axi.ar_log[n].at, at));
+endfunction
+
+task automatic pm_wait_ops_done(int limit, string what);
+  int waited = 0;
+  while (program_ops.size() != 0 || rob.size() != 0) begin
+    @(posedge clk);
+    if (++waited > limit)
+      fail($sformatf("%s: %0d ops still held after %0d cycles", what, rob.size(), limit));
+  end
+endtask
+
+task automatic pm_wait_accepted(int seq, int limit, string what);
+  int waited = 0;
+  int k = rob_find_seq(seq);
+  while (k < 0 || !rob[k].accepted) begin
+    @(posedge clk);
+    if (++waited > limit) fail($sformatf("%s: not accepted within %0d cycles", what, limit));
+    k = rob_find_seq(seq);
+  end
+endtask
+
+// G1: an ordered gather whose first line times out; the next line's AR waits
+// for the late beat, and the gather traps at the first line's lowest element
+task automatic test_pm_g1_ordered_timeout_next_ar();
+  bit slverr;
+  list_models();
+  redispatch_percent = 0;
+  u_apb.write(12'h008, 32'd100, slverr);
+  for (int round = 0; round < 8; round++) begin
+    int ibytes = 1 << (round % 4);
+    longint unsigned base = region_addr(PAGE * (2 + round) + 64 * $urandom_range(4));
+    longint unsigned values[$];
+    longint unsigned line_a;
+    longint unsigned late_r = 0;
+    wait_ops_done();
+    drain();
+
+    // Lines A A B B, or A B A B in the odd rounds
+    for (int i = 0; i < 4; i++) begin
+      int line = (round % 2) ? i % 2 : i / 2;
+      values.push_back(longint'(line * 128 + 8 * $urandom_range(7)));
+    end
+    set_indices(24, ibytes, values);
+    line_a = pm_line(base + values[0]);
+    rd_timeout.delete();
+    rd_timeout[line_a] = 400;
+    pm_log_start();
+    push(mk_list(0, 3, ibytes * 8, 64, 8, 0, 4, 0, 1, $urandom_range(1), $urandom_range(1), base,
+                 0, 8, 24));
+    drain();
+    pm_log_stop();
+
+    foreach (u_axi.r_log[n]) if (u_axi.r_log[n].line == line_a && late_r == 0)
+      late_r = u_axi.r_log[n].at;
+    if (late_r == 0) fail($sformatf("round %0d: no R beat for the timed-out line %h", round,
+                                    line_a << 6));
+    foreach (u_axi.ar_log[n])
+      if (u_axi.ar_log[n].line != line_a && u_axi.ar_log[n].at < late_r)
+        fail($sformatf("round %0d: AR of line %h at cycle %0d, before the late beat of line %h at %0d",
+                       round, u_axi.ar_log[n].line << 6, u_axi.ar_log[n].at, line_a << 6, late_r));
+    pm_check_ordered_reads($sformatf("round %0d", round));
+    info($sformatf("round %0d: late beat at cycle %0d, %0d ARs", round, late_r,
+                   u_axi.ar_log.size()));
+  end
+  rd_timeout.delete();
+  u_apb.write(12'h008, 32'h1000, slverr);
+endtask
+
+// G2: ordered gather X is killed while its read of line A is held; ordered
+// gather Y takes X's tag and may not raise its first AR before A's beat
+task automatic test_pm_g2_ordered_kill_reuse();
+  list_models();
+  redispatch_percent = 0;
+  for (int round = 0; round < 8; round++) begin
+    longint unsigned base_x = region_addr(PAGE * (2 + round));
+    longint unsigned base_y = base_x + 64'd1024;
+    longint unsigned values[$];
+    longint unsigned line_a;
+    longint unsigned beat_a = 0;
+    int x_seq, x_tag, y_seq, y_idx;
+    bit seen;
+    wait_ops_done();
+    drain();
+
+    // Both gathers read lines base+0 and base+128 of their own area
+    for (int i = 0; i < 4; i++) values.push_back(longint'((i / 2) * 128 + 8 * i));
+    set_indices(24, 8, values);
+    line_a = pm_line(base_x + values[0]);
+    rd_hold.delete();
+    rd_hold[line_a] = 150 + 10 * round;
+    pm_log_start();
+    x_seq = seq_next;
+    push(mk_list(0, 3, 64, 64, 8, 0, 4, 0, 1, 0, 0, base_x, 0, 8, 24));
+
+    // Kill X a few cycles after the AR of A
+    seen = 0;
+    for (int w = 0; w < 500 && !seen; w++) begin
+      @(posedge clk);
+      foreach (u_axi.ar_log[n]) if (u_axi.ar_log[n].line == line_a) seen = 1;
+    end
+    if (!seen) fail($sformatf("round %0d: no AR of line %h from gather X", round, line_a << 6));
+    repeat (round % 4) @(posedge clk);
+    x_tag = rob[rob_find_seq(x_seq)].tag;
+    kill_request_at  = 0;
+    kill_request_seq = x_seq;
+    while (kill_request_seq >= 0) @(posedge clk);
+    y_seq = seq_next;
+    push(mk_list(0, 3, 64, 64, 8, 0, 4, 0, 1, 0, 0, base_y, 0, 16, 24));
+    pm_wait_accepted(y_seq, 200, $sformatf("round %0d: gather Y", round));
+    y_idx = rob_find_seq(y_seq);
+    if (rob[y_idx].tag != x_tag)
+      fail($sformatf("tb: round %0d: gather Y has tag %0d, not the killed tag %0d", round,
+                     rob[y_idx].tag, x_tag));
+    drain();
+    pm_log_stop();
+
+    foreach (u_axi.r_log[n]) if (u_axi.r_log[n].line == line_a && beat_a == 0)
+      beat_a = u_axi.r_log[n].at;
+    if (beat_a == 0) fail($sformatf("round %0d: no beat for line %h", round, line_a << 6));
+    foreach (u_axi.ar_log[n])
+      if (u_axi.ar_log[n].line != line_a && u_axi.ar_log[n].at < beat_a)
+        fail($sformatf("round %0d: AR of line %h at cycle %0d, before the beat of the killed gather's line %h at %0d",
+                       round, u_axi.ar_log[n].line << 6, u_axi.ar_log[n].at, line_a << 6, beat_a));
+    pm_check_ordered_reads($sformatf("round %0d", round));
+  end
+  rd_hold.delete();
+endtask
+
+// G3: a masked load checked behind an older store has its only active element
+// on an unmapped page; it sends no AR and traps there
+task automatic test_pm_g3_checked_fault_only_active();
+  int eews[4] = '{8, 16, 32, 64};
+  map_region(REGION_VA, REGION_PAGES);
+  quick_models();
+  redispatch_percent = 0;
+  for (int round = 0; round < 8; round++) begin
+    int eew = eews[round%4];
+    int ebytes = eew / 8;
+    int vmax = vlmax(eew, 8);
+    int split = $urandom_range(1, vmax - 1);
+    int active = $urandom_range(split, vmax - 1);
+    longint unsigned page0 = REGION_VA + longint'((4 + 2 * round) * PAGE);
+    longint unsigned page1 = page0 + PAGE;
+    longint unsigned st_base = page0 + 64'd64 * longint'($urandom_range(8));
+    vreg_t mask = '0;
+    int ld_seq, ld_idx;
+    wait_ops_done();
+    drain();
+    map_region(page0, 2);
+    map_page(page1 >> 12, 0, 0, 0, 0, 0);
+    wr_hold.delete();
+    wr_hold[pm_line(st_base, 1)] = 200;
+    mask[active] = 1;
+    set_arch(0, mask);
+
+    pm_log_start();
+    push(mk_op(1, UMOP_NORMAL, 64, 64, 8, 8, 0, 1, 0, 0, st_base, 16));
+    ld_seq = seq_next + 1;
+    push(mk_op(0, UMOP_NORMAL, eew, eew, 8, vmax, 0, 0, round % 2, round / 2 % 2,
+               page1 - longint'(split * ebytes), 8));
+    pm_wait_accepted(ld_seq, 300, $sformatf("round %0d: load", round));
+    drain();
+    pm_log_stop();
+
+    if (u_axi.ar_log.size() != 0)
+      fail($sformatf("round %0d: %0d ARs (the first for line %h at cycle %0d), expected none because every active element of the load is on a faulting page",
+                     round, u_axi.ar_log.size(), u_axi.ar_log[0].line << 6, u_axi.ar_log[0].at));
+    if (traps != round + 1)
+      fail($sformatf("round %0d: the load did not trap (%0d traps so far)", round, traps));
+    info($sformatf("round %0d: eew %0d, split %0d, active element %0d", round, eew, split, active));
+  end
+  wr_hold.delete();
+endtask
+
+// G5: a gather faults in translation while its other lines are held; a
+// tail-agnostic unit-stride load runs its pass and fill before the restore
+task automatic test_pm_g5_restore_with_fill();
+  longint unsigned hole = REGION_VA + 12 * PAGE;
+  list_models();
+  map_page(hole >> 12, 0, 0, 0, 0, 0);
+  redispatch_percent = 0;
+  for (int round = 0; round < 12; round++) begin
+    longint unsigned base = REGION_VA + 10 * PAGE + 64'd512;
+    longint unsigned ld_base = region_addr(PAGE * (2 + round % 6) + 8 * $urandom_range(200));
+    longint unsigned values[$];
+    int fault = 2 + round % 4;
+    int x_seq;
+    bit x_done;
+    op_t ld;
+    wait_ops_done();
+    drain();
+
+    // Elements below the fault on two lines whose beats are held
+    for (int i = 0; i < 8; i++) values.push_back(longint'((i % 2) * 64 + 8 * (i / 2)));
+    values[fault] = hole - base + 64'd8 * longint'($urandom_range(7));
+    set_indices(24, 8, values);
+    rd_hold.delete();
+    rd_hold[pm_line(base)] = 20 + 15 * (round % 4);
+    rd_hold[pm_line(base + 64)] = 30 + 10 * (round % 3);
+
+    x_seq = seq_next;
+    push(mk_list(0, 1, 64, 64, 8, 0, 8, 0, 1, round % 2, 0, base, 0, 8, 24));
+    ld = mk_op(0, UMOP_NORMAL, 32, 32, 8, $urandom_range(1, 15), 0, 1, 1, 0, ld_base, 16);
+    push(ld);
+    if (round % 3 == 2) push(mk_op(0, UMOP_NORMAL, 64, 64, 8, 3, 0, 1, 1, 1, ld_base + 64'd256, 24));
+    x_done = 0;
+    for (int w = 0; w < 2000 && !x_done; w++) begin
+      int k;
+      @(posedge clk);
+      k = rob_find_seq(x_seq);
+      x_done = k < 0 || rob[k].completed;
+    end
+    if (!x_done) fail($sformatf("round %0d: the trapping gather did not complete within 2000 cycles",
+                                round));
+    pm_wait_ops_done(2000, $sformatf("round %0d", round));
+  end
+  rd_hold.delete();
+endtask
+
+// G6: a gather completes without a trap and commits; a unit-stride load takes
+// its tag and traps. The load must not read the gather's old group on port A.
+task automatic test_pm_g6_restore_info_cleared();
+  longint unsigned hole = REGION_VA + 14 * PAGE;
+  list_models();
+  map_page(hole >> 12, 0, 0, 0, 0, 0);
+  redispatch_percent = 0;
+  for (int round = 0; round < 8; round++) begin
+    longint unsigned base = region_addr(PAGE * (2 + round));
+    longint unsigned values[$];
+    int g_seq, u_seq, u_idx, g_tag, g_vdold;
+    longint unsigned u_from, u_to;
+    int split = 1 + $urandom_range(6);
+    op_t u;
+    wait_ops_done();
+    drain();
+    for (int i = 0; i < 8; i++) values.push_back(longint'(8 * $urandom_range(400)));
+    set_indices(24, 8, values);
+
+    pm_log_start();
+    g_seq = seq_next;
+    push(mk_list(0, 1 + 2 * (round % 2), 64, 64, 8, 0, 8, 0, 1, 0, 0, base, 0, 8, 24));
+    pm_wait_accepted(g_seq, 300, $sformatf("round %0d: gather", round));
+    g_tag = rob[rob_find_seq(g_seq)].tag;
+    g_vdold = rob[rob_find_seq(g_seq)].op.vdold;
+
+    // The load waits for the gather's commit, so it takes the gather's tag
+    u_seq = seq_next;
+    u = mk_op(0, UMOP_NORMAL, 64, 64, 8, 8, 0, 1, round % 2, 0, hole - longint'(8 * split),
+              8 + (round % 2) * 8);
+    push(u, -1, 1);
+    pm_wait_accepted(u_seq, 3000, $sformatf("round %0d: unit-stride load", round));
+    u_idx = rob_find_seq(u_seq);
+    if (rob[u_idx].tag != g_tag)
+      fail($sformatf("tb: round %0d: the load has tag %0d, not the gather's tag %0d", round,
+                     rob[u_idx].tag, g_tag));
+    u_from = pm_cycle;
+    wait_ops_done();
+    u_to = pm_cycle;
+    drain();
+    pm_log_stop();
+
+    if (traps != round + 1) fail($sformatf("round %0d: the load did not trap", round));
+    foreach (pm_vrfa_log[n])
+      if (pm_vrfa_log[n].at >= u_from && pm_vrfa_log[n].at <= u_to)
+        fail($sformatf("round %0d: port-A read of p%0d at cycle %0d while only the unmasked unit-stride load was held (the gather's old group started at p%0d)",
+                       round, pm_vrfa_log[n].reg_num, pm_vrfa_log[n].at, g_vdold));
+  end
+endtask
+
+// G7: a gather of two registers traps; no write to its group may follow its
+// completion
+task automatic test_pm_g7_cpl_after_restore_write();
+  longint unsigned hole = REGION_VA + 16 * PAGE;
+  list_models();
+  map_page(hole >> 12, 0, 0, 0, 0, 0);
+  redispatch_percent = 0;
+  for (int round = 0; round < 8; round++) begin
+    longint unsigned base = REGION_VA + 15 * PAGE + 64'd1024;
+    longint unsigned values[$];
+    int fault = 1 + round % 6;
+    int x_seq, x_tag, vd;
+    longint unsigned cpl_at = 0;
+    op_t x;
+    wait_ops_done();
+    drain();
+
+    // Elements 0 to 7 except the fault on one line, so that elements above
+    // the fault are loaded before the restore; 8 to 15 on a second line
+    for (int i = 0; i < 16; i++) values.push_back(longint'((i / 8) * 256 + 8 * (i % 8)));
+    values[fault] = hole - base + 64'd8 * longint'(fault);
+    set_indices(24, 8, values);
+    x = mk_list(0, 1 + 2 * (round % 2), 64, 64, 16, 0, 16, 0, 1, round / 2 % 2, 0, base, 0, 8, 24);
+    pm_log_start();
+    x_seq = seq_next;
+    push(x);
+    pm_wait_accepted(x_seq, 300, $sformatf("round %0d: gather", round));
+    x_tag = rob[rob_find_seq(x_seq)].tag;
+    vd = rob[rob_find_seq(x_seq)].op.vd;
+    drain();
+    pm_log_stop();
+
+    foreach (pm_cpl_log[n]) if (pm_cpl_log[n].tag == x_tag && cpl_at == 0) cpl_at = pm_cpl_log[n].at;
+    if (cpl_at == 0) fail($sformatf("round %0d: no completion of the gather", round));
+    foreach (pm_vrfw_log[n])
+      if (pm_vrfw_log[n].reg_num >= vd && pm_vrfw_log[n].reg_num < vd + 2 &&
+          pm_vrfw_log[n].at > cpl_at)
+        fail($sformatf("round %0d: write of p%0d at cycle %0d, after the gather's completion at cycle %0d",
+                       round, pm_vrfw_log[n].reg_num, pm_vrfw_log[n].at, cpl_at));
+    info($sformatf("round %0d: fault at element %0d, completion at cycle %0d", round, fault,
+                   cpl_at));
+  end
+endtask
+
+// G8: a trapping gather is killed once its restore has started (first port-A
+// read of its old group); a new gather takes its tag at once
+task automatic test_pm_g8_killed_restore_reuse();
+  longint unsigned hole = REGION_VA + 18 * PAGE;
+  list_models();
+  map_page(hole >> 12, 0, 0, 0, 0, 0);
+  redispatch_percent = 0;
+  for (int round = 0; round < 12; round++) begin
+    longint unsigned base = REGION_VA + 17 * PAGE + 64'd256;
+    longint unsigned values[$];
+    int fault = 2 + round % 5;
+    int x_seq, x_idx, x_tag, x_vd, x_vdold, y_seq, y_idx, y_vd;
+    longint unsigned kill_at = 0;
+    bit started;
+    wait_ops_done();
+    drain();
+    for (int i = 0; i < 64; i++) values.push_back(longint'(8 * $urandom_range(200)));
+    values[fault] = hole - base;
+    set_indices(24, 8, values);
+
+    pm_log_start();
+    commit_hold = 1;
+    x_seq = seq_next;
+    push(mk_list(0, 1, 64, 64, 64, 0, 64, 0, 1, 0, 0, base, 0, 8, 24));
+    pm_wait_accepted(x_seq, 300, $sformatf("round %0d: gather X", round));
+    x_idx = rob_find_seq(x_seq);
+    x_tag = rob[x_idx].tag;
+    x_vd = rob[x_idx].op.vd;
+    x_vdold = rob[x_idx].op.vdold;
+
+    started = 0;
+    for (int w = 0; w < 3000 && !started; w++) begin
+      @(posedge clk);
+      if (m_vrfa_valid && m_vrfa_reg >= x_vdold && m_vrfa_reg < x_vdold + 8) started = 1;
+    end
+    if (!started)
+      fail($sformatf("round %0d: no port-A read of the old group p%0d of the trapping gather",
+                     round, x_vdold));
+    kill_request_at  = now + longint'(round % 6);
+    kill_request_seq = x_seq;
+    while (kill_request_seq >= 0) @(posedge clk);
+    commit_hold = 0;
+    y_seq = seq_next;
+    push(mk_list(0, 1, 64, 64, 8, 0, 8, 0, 1, round % 2, 0, base - 64'd4096, 0, 16, 24));
+    pm_wait_accepted(y_seq, 200, $sformatf("round %0d: gather Y", round));
+    y_idx = rob_find_seq(y_seq);
+    y_vd = rob[y_idx].op.vd;
+    if (rob[y_idx].tag != x_tag)
+      fail($sformatf("tb: round %0d: gather Y has tag %0d, not the killed tag %0d", round,
+                     rob[y_idx].tag, x_tag));
+    drain();
+    pm_log_stop();
+    kill_request_at = 0;
+
+    foreach (pm_kill_log[n]) if (pm_kill_log[n].tag == x_tag && kill_at == 0)
+      kill_at = pm_kill_log[n].at;
+    if (kill_at == 0) fail($sformatf("tb: round %0d: no kill of tag %0d seen", round, x_tag));
+    foreach (pm_vrfw_log[n])
+      if (pm_vrfw_log[n].at > kill_at && pm_vrfw_log[n].reg_num >= x_vd &&
+          pm_vrfw_log[n].reg_num < x_vd + 8 &&
+          !(pm_vrfw_log[n].reg_num >= y_vd && pm_vrfw_log[n].reg_num < y_vd + 1))
+        fail($sformatf("round %0d: write of p%0d at cycle %0d, in the killed gather's group after the kill at cycle %0d",
+                       round, pm_vrfw_log[n].reg_num, pm_vrfw_log[n].at, kill_at));
+    info($sformatf("round %0d: kill at cycle %0d, %0d cycles after the first old-group read",
+                   round, kill_at, round % 6));
+  end
+endtask
+
+// G9: a one-line list load is killed around the cycle of its only beat, and a
+// new list load takes its tag at once
+task automatic test_pm_g9_list_beat_in_kill_window();
+  longint unsigned values[$];
+  list_models();
+  u_axi.rd_min_latency = 40;
+  u_axi.rd_max_latency = 60;
+  redispatch_percent = 0;
+  for (int i = 0; i < 8; i++) values.push_back(longint'(8 * ((i * 3) % 8)));
+  set_indices(24, 8, values);
+  for (int n = 0; n < 24; n++) begin
+    longint unsigned base_x = region_addr(64 * $urandom_range(REGION_PAGES * PAGE / 64 - 40));
+    longint unsigned base_y = base_x + 64'd1024;
+    longint unsigned due = 0;
+    longint unsigned kill_at;
+    int x_seq, x_tag, y_seq, y_idx, waited, cpls;
+    op_t x, y;
+    wait_ops_done();
+
+    // Strided, indexed or two-field segment load of exactly one line
+    case (n % 3)
+      0: x = mk_list(0, 2, 64, 64, 8, 0, 8, 0, 1, 0, 0, base_x, 8, 8, 24);
+      1: x = mk_list(0, 1, 64, 64, 8, 0, 8, 0, 1, 0, 0, base_x, 0, 8, 24);
+      default: x = mk_list(0, 0, 32, 32, 8, 1, 8, 0, 1, 0, 0, base_x, 0, 8, 24);
+    endcase
+    y = x;
+    y.base = base_y;
+    y.avd = 16;
+    x_seq = seq_next;
+    push(x);
+    wait_reads(1, 500, "one-line list load");
+    for (int i = 0; i < 64; i++) if (u_axi.reads[i].busy) due = u_axi.reads[i].due;
+    if (u_axi.reads_outstanding != 1)
+      fail($sformatf("the one-line list load has %0d reads outstanding", u_axi.reads_outstanding));
+
+    // Offsets -1 to +2 around the beat. The load is not committed meanwhile,
+    // so a completion before a late kill is still killed.
+    pm_log_start();
+    commit_hold = 1;
+    x_tag = rob[rob_find_seq(x_seq)].tag;
+    kill_request_at  = due + longint'(n % 4) - 1;
+    kill_request_seq = x_seq;
+    waited = 0;
+    while (kill_request_seq >= 0) begin
+      @(posedge clk);
+      if (++waited > 200) fail("tb: the kill of the list load was not sent");
+    end
+    commit_hold = 0;
+    y_seq = seq_next;
+    push(y);
+    pm_wait_accepted(y_seq, 20, "the new list load");
+    y_idx = rob_find_seq(y_seq);
+    if (rob[y_idx].tag != x_tag)
+      fail($sformatf("tb: the new list load has tag %0d, not the killed tag %0d", rob[y_idx].tag,
+                     x_tag));
+    wait_ops_done();
+    pm_log_stop();
+    kill_at = 0;
+    foreach (pm_kill_log[k]) if (pm_kill_log[k].tag == x_tag && kill_at == 0)
+      kill_at = pm_kill_log[k].at;
+    cpls = 0;
+    foreach (pm_cpl_log[k]) if (pm_cpl_log[k].tag == x_tag && pm_cpl_log[k].at >= kill_at) cpls++;
+    if (kill_at == 0) fail($sformatf("tb: no kill of tag %0d seen", x_tag));
+    if (cpls != 1)
+      fail($sformatf("%0d completions of tag %0d from the kill cycle on, expected only the new load's",
+                     cpls, x_tag));
+  end
+  kill_request_at = 0;
+endtask
+
+// G10: a list load waits behind an older store S0 while a store S2, younger
+// than the load, takes the op-table entry that store S1 has just left
+task automatic test_pm_g10_younger_store_no_hold();
+  list_models();
+  redispatch_percent = 0;
+  for (int round = 0; round < 8; round++) begin
+    longint unsigned area = region_addr(PAGE * (2 + round));
+    longint unsigned values[$];
+    longint unsigned line_s0, line_s1;
+    longint unsigned b_s0, b_s1;
+    int l_seq, s2_seq, waited;
+    bit b_seen;
+    wait_ops_done();
+    drain();
+    for (int i = 0; i < 8; i++) values.push_back(longint'(2048 + 64 * i + 8 * $urandom_range(7)));
+    set_indices(24, 8, values);
+    line_s0 = pm_line(area, 1);
+    line_s1 = pm_line(area + 64'd512, 1);
+    wr_hold.delete();
+    wr_hold[line_s0] = 300;
+    wr_hold[line_s1] = 5;
+
+    // Short loads ahead shift the entries that S0, S1, the load and S2 take
+    pm_log_start();
+    for (int n = 0; n < round % 4; n++)
+      push(mk_op(0, UMOP_NORMAL, 64, 64, 8, 8, 0, 1, 0, 0, area + 64'd1024 + 64'd64 * n, 16));
+    push(mk_op(1, UMOP_NORMAL, 64, 64, 8, 8, 0, 1, 0, 0, area, 0));
+    push(mk_op(1, UMOP_NORMAL, 64, 64, 8, 8, 0, 1, 0, 0, area + 64'd512, 1));
+    l_seq = seq_next + round % 4 + 2;
+    push(mk_list(0, 1 + 2 * (round / 4), 64, 64, 8, 0, 8, 0, 1, 0, 0, area, 0, 8, 24));
+
+    // S2 comes once S1's B is back
+    b_seen = 0;
+    for (int w = 0; w < 2000 && !b_seen; w++) begin
+      @(posedge clk);
+      b_seen = pm_first_b(line_s1) != 0;
+    end
+    if (!b_seen) fail($sformatf("round %0d: no B for store S1", round));
+    repeat (2 + round % 3) @(posedge clk);
+    s2_seq = seq_next;
+    push(mk_op(1, UMOP_NORMAL, 64, 64, 8, 8, 0, 1, 0, 0, area + 64'd3072, 2));
+
+    waited = 0;
+    while (rob_find_seq(l_seq) >= 0 && !rob[rob_find_seq(l_seq)].completed) begin
+      @(posedge clk);
+      if (++waited > 1500)
+        fail($sformatf("round %0d: the list load did not complete within 1500 cycles of S1's B (a younger store holds it)",
+                       round));
+    end
+    drain();
+    pm_log_stop();
+    b_s0 = pm_first_b(line_s0);
+    if (b_s0 == 0) fail($sformatf("round %0d: no B for store S0", round));
+    foreach (values[i]) pm_check_no_ar_before(pm_line(area + values[i]), b_s0,
+                                              $sformatf("round %0d", round));
+  end
+  wr_hold.delete();
+endtask
+
+// G11: a committed vse64 to line A has its B held; a younger list load of A
+// sends no AR for A before that B and returns the store's data
+task automatic test_pm_g11_list_waits_committed_store();
+  list_models();
+  redispatch_percent = 0;
+  for (int round = 0; round < 8; round++) begin
+    longint unsigned area = region_addr(PAGE * (2 + round) + 64 * $urandom_range(16));
+    longint unsigned values[$];
+    longint unsigned line_a, b_at;
+    int kind = round % 4;
+    op_t ld;
+    wait_ops_done();
+    drain();
+    for (int i = 0; i < 8; i++) values.push_back(longint'(((i * 5) % 3) * 64 + 8 * (i % 8)));
+    set_indices(24, 8, values);
+    set_arch(16, random_vreg());
+    line_a = pm_line(area, 1);
+    wr_hold.delete();
+    wr_hold[line_a] = 150;
+
+    case (kind)
+      0: ld = mk_list(0, 1, 64, 64, 8, 0, 8, 0, 1, 0, 0, area, 0, 8, 24);
+      1: ld = mk_list(0, 3, 64, 64, 8, 0, 8, 0, 1, 0, 0, area, 0, 8, 24);
+      2: ld = mk_list(0, 2, 32, 32, 8, 0, 16, 0, 1, 0, 0, area + 64'd4, 24, 8, 24);
+      default: ld = mk_list(0, 0, 16, 16, 8, 2, 24, 0, 1, 0, 0, area + 64'd2, 0, 8, 24);
+    endcase
+    pm_log_start();
+    push(mk_op(1, UMOP_NORMAL, 64, 64, 8, 8, 0, 1, 0, 0, area, 16));
+    push(ld);
+    drain();
+    pm_log_stop();
+
+    b_at = pm_first_b(line_a);
+    if (b_at == 0) fail($sformatf("round %0d: no B for the store's line %h", round, line_a << 6));
+    pm_check_no_ar_before(line_a, b_at, $sformatf("round %0d", round));
+    info($sformatf("round %0d: B of line %h at cycle %0d", round, line_a << 6, b_at));
+  end
+  wr_hold.delete();
 endtask
