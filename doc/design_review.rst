@@ -132,27 +132,27 @@ The Murphi models (see Protocol model) found no violation of the rules in the un
      - A contiguous load's check faults on page 0, so the page adds no range. The page table then maps page 0 to the frame of an older committed store whose B is held, with no fence. A pass that translates the page again reads that frame before the store's write and completes as done.
      - data corruption
      - A checked load never translates its checked pages again. A page whose check faulted sends no line and traps at its lowest active element in the pass.
-     - planned directed test (case G4 of the protocol model)
+     - ``load_fault_at_check_then_mapped`` (case G4 of the protocol model), a known issue until checked loads keep what their check found
    * - P4
      - A gather's restore request waits while the AGU runs another load's pass whose agnostic fill waits for wb. If wb refuses fills while the request waits, the pass never ends and the AGU never takes the request.
      - deadlock
      - wb keeps accepting fills and consuming beats of every tag while a restore request waits.
-     - planned directed test (case G5)
+     - ``pm_g5_restore_with_fill`` (case G5), a known issue until gathers are built
    * - P5
      - A tag's restore information outlives its gather, so a unit-stride load that reuses the tag and traps is restored from the old VDOLD. Related slips: completing at the acceptance of the last restore fill, and a restore job that survives the kill of its tag.
      - wrong result
      - wb clears the restore information at completion and kill and completes after the last restore write. The AGU drops a killed tag's restore job, port-A read and offered fill in the kill cycle.
-     - planned directed tests (cases G6, G7, G8)
+     - ``pm_g6_restore_info_cleared``, ``pm_g7_cpl_after_restore_write`` and ``pm_g8_killed_restore_reuse`` (cases G6 to G8), known issues until gathers are built
    * - P6
      - ord allocates an entry and writes its age row but leaves its column in the other rows, so an older list load is held by a younger store that can never commit first.
      - deadlock
      - Allocation clears the entry's column in every other row.
-     - planned directed test (case G10)
+     - ``pm_g10_younger_store_no_hold`` (case G10), with ``pm_g11_list_waits_committed_store`` (G11) for the hold it must keep, known issues until list loads are built
    * - P7
      - rtrk clears its ordered-read register on a read timeout or on a kill, so the next ordered line is issued before the outstanding beat.
      - ordering
      - The register is cleared only by the R beat of its ID.
-     - planned directed tests (cases G1, G2)
+     - ``pm_g1_ordered_timeout_next_ar`` and ``pm_g2_ordered_kill_reuse`` (cases G1 and G2), known issues until ordered gathers and the read watchdog are built
 
 Later changes
 -------------

@@ -460,12 +460,13 @@ store's checks. Its test is G4's.
 
 .. list-table:: Cases from the gather model
    :header-rows: 1
-   :widths: 5 25 35 35
+   :widths: 5 20 30 30 15
 
    * - ID
      - Found by
      - Sequence and timing
      - Expected outcome
+     - Test
    * - G1
      - planted: rtrk clears the ordered read register on a read timeout
      - Minimum read watchdog limit. An ordered gather (``vloxei64``) with
@@ -473,6 +474,7 @@ store's checks. Its test is G4's.
        and returns it later.
      - The AR of B is raised only after the late R beat of A. The gather
        traps with an access fault at A's lowest element.
+     - ``pm_g1_ordered_timeout_next_ar``
    * - G2
      - planted: a kill clears the ordered read register
      - Ordered gather X (tag 3) issues its read of line A, and AXI holds the
@@ -480,12 +482,14 @@ store's checks. Its test is G4's.
        line on B.
      - Y raises no AR until A's beat has arrived. A's beat is discarded, its
        ID is freed after it, and Y completes with memory data.
+     - ``pm_g2_ordered_kill_reuse``
    * - G3
      - model, while written
      - A store to page 0 is in ord, so a younger masked ``vle64`` is checked.
        The load's only active element lies on page 1, which is unmapped.
      - The load's pass sends only its end item, no AR, and the load traps
        with a load page fault at that element.
+     - ``pm_g3_checked_fault_only_active``
    * - G4
      - planted: the old rule, which translates a faulted check page again in
        the pass
@@ -496,6 +500,7 @@ store's checks. Its test is G4's.
      - The load traps with a load page fault at its first active element on
        page 0 and sends no AR to F. Under the old rule it read F before the
        store's write and completed as done.
+     - ``load_fault_at_check_then_mapped``
    * - G5
      - planted: wb refuses agnostic fills while a restore request waits
        (deadlock)
@@ -504,28 +509,33 @@ store's checks. Its test is G4's.
        whose fill is then offered to wb.
      - The fill is accepted, the load's pass ends, the AGU takes the restore,
        and both ops complete.
+     - ``pm_g5_restore_with_fill``
    * - G6
      - planted: wb keeps the restore information of a tag after completion
      - A gather with tag 5 completes without trap and is committed. A
        unit-stride load reuses tag 5 and faults.
      - The load traps with no port-A read of the gather's VDOLD and no
        restore write.
+     - ``pm_g6_restore_info_cleared``
    * - G7
      - planted: wb completes when the last restore fill is accepted
      - A gather with EMUL 2 traps, so two restore fills are sent.
      - The completion comes after the VRF write of the second restore fill.
+     - ``pm_g7_cpl_after_restore_write``
    * - G8
      - planted: the AGU keeps a killed tag's restore job
      - A trapping gather (tag 2) is killed after the AGU has taken its
        restore request. A new gather reuses tag 2.
      - No VRF write to the killed gather's destination after the kill
        cycle. The new gather's lines and completion are its own.
+     - ``pm_g8_killed_restore_reuse``
    * - G9
      - model, while written
      - A list load's only beat arrives in the cycle its kill arrives, and
        the tag is reused by a new list load.
      - No completion for the killed load. The new load completes with its
        own data.
+     - ``pm_g9_list_beat_in_kill_window``
    * - G10
      - planted: allocation writes the new entry's age row but leaves its
        column in the other rows (deadlock)
@@ -533,12 +543,14 @@ store's checks. Its test is G4's.
        entry 0. S1 is committed and leaves. A store S2, younger than L, is
        allocated entry 1.
      - L is not held by S2. L completes, then S2 is committed and performs.
+     - ``pm_g10_younger_store_no_hold``
    * - G11
      - planted: the list-load hold looks only at uncommitted stores
      - A ``vse64`` to line A is committed and its B held. A younger
        ``vluxei64`` reads line A.
      - The gather raises no AR until the store's B has returned and the
        store has left ord, and it returns the store's data.
+     - ``pm_g11_list_waits_committed_store``
 
 What the models leave out
 -------------------------

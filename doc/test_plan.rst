@@ -154,6 +154,40 @@ Seeds 101 to 130 of ``random``, ``random_faults``, ``random_kills`` and ``reset_
 
 Unit testbenches: ``dv/unit/agu`` (line walk, fills, active bytes, abort, kill, back-to-back throughput), ``dv/unit/rtrk`` (ID lifecycle under out-of-order beats, kills and ARREADY backpressure, including a kill in the cycle of the last beat), ``dv/unit/st`` (capture, assembly, strobes, the overlap hold, kills during capture, store throughput).
 
+Gather-model cases
+------------------
+
+Every case that the gather model met (see Protocol models, cases G1 to G11) is a directed test at the ports of ``ojv_lsu``. Completions and register values are checked against the reference model as in every other test. The timing rules of each case are checked from the AR, R, AW and B handshakes and the VRF, completion and kill events that the testbench logs, all on one cycle count. Case G4 is ``load_fault_at_check_then_mapped`` above. Every test below except ``pm_g3_checked_fault_only_active`` uses list ops, so it is a known issue until they are built. On the current RTL each of them stops at its first list op, which completes as an illegal instruction. ``pm_g3_checked_fault_only_active`` passes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it drives and checks
+   * - ``pm_g1_ordered_timeout_next_ar``
+     - ``vloxei`` with 8- to 64-bit indices and four elements on lines A and B, in the orders A A B B and A B A B. ``RD_WDOG`` is 100 cycles and every beat of A comes 400 cycles after its AR. No AR of B comes before the late beat of A, every AR comes after the beats of all earlier ARs, and the gather traps with a load access fault at element 0.
+   * - ``pm_g2_ordered_kill_reuse``
+     - ``vloxei64`` X over lines A and B, with the beat of A held 150 to 220 cycles. X is killed 0 to 3 cycles after the AR of A, and ``vloxei64`` Y over two other lines is dispatched with X's tag as soon as the kill allows. No AR of Y comes before the beat of A, and Y completes with its own data.
+   * - ``pm_g3_checked_fault_only_active``
+     - A ``vse64`` whose B is held 200 cycles is in the op table, so the younger masked load behind it is checked. The load (EEW 8 to 64, every policy) runs from page 0 into an unmapped page 1, and its only active element is on page 1. No AR is sent, and the load traps with a load page fault at that element.
+   * - ``pm_g5_restore_with_fill``
+     - ``vluxei64`` with a translation fault at element 2 to 5 and its other elements on two lines whose beats are held 20 to 65 cycles, followed at once by a tail-agnostic ``vle32`` with vl below VLMAX (every third round also a ``vle64``). The gather must complete within 2,000 cycles, and all ops must be done within 2,000 more.
+   * - ``pm_g6_restore_info_cleared``
+     - A gather (unordered or ordered) completes without a trap and is committed. An unmasked ``vle64`` that runs into an unmapped page then takes its tag and traps. No port-A read is made while the load is held, and its group holds only what the specification allows above the trap.
+   * - ``pm_g7_cpl_after_restore_write``
+     - A gather at EMUL 2 (16 elements) traps at element 1 to 6 on an unmapped page. Its other elements of the first register share one line, so those above the fault are loaded and then restored. No write to the gather's group comes after its completion.
+   * - ``pm_g8_killed_restore_reuse``
+     - ``vluxei64`` at LMUL 8 traps at element 2 to 6. The core holds its commit and kills it 0 to 5 cycles after the first port-A read of its old group, which is where the restore starts, and a ``vluxei64`` with the same tag follows. No write to the killed gather's group comes after the kill cycle, except to the new gather's own register, and the new gather completes with its own data.
+   * - ``pm_g9_list_beat_in_kill_window``
+     - A one-line strided, indexed or two-field segment load is killed one cycle before, in, and one or two cycles after the cycle of its only R beat, with its commit held. A list load of another line then takes its tag. Exactly one completion of that tag is seen from the kill cycle on, and it is the new load's.
+   * - ``pm_g10_younger_store_no_hold``
+     - None to three short loads, a store S0 whose B is held 300 cycles, a store S1, a gather L, and after S1's B a store S2. L must complete within 1,500 cycles of S1's B, and none of its ARs may come before the B of S0.
+   * - ``pm_g11_list_waits_committed_store``
+     - A committed ``vse64`` to line A with its B held 150 cycles, then an unordered or ordered gather, a strided load or a three-field segment load that reads A. No AR of A comes before that B, and the load returns the store's data.
+
+Three cases differ from the model's trace where the ports cannot show what the trace names. In G10 the model's S1 has trapped at element 0, but our core model kills the younger ops of every trapping op, so S1 is an ordinary store with a short B. Op-table entry numbers are not visible either, so the short loads ahead of S0 vary the entries that the stores and L take. In G5 and G8 the moments in the trace (before wb raises the restore request, after the AGU has taken it) are inside the block. G5 therefore sweeps the beat delays of the gather against the pass of the unit-stride load, and G8 takes the first port-A read of the old group as the start of the restore. No bound checker covers these three rules, so the tests are their only check.
+
 Planned
 -------
 
