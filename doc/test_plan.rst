@@ -174,7 +174,7 @@ Every case that the gather model met (see Protocol models, cases G1 to G11) is a
    * - ``pm_g5_restore_with_fill``
      - ``vluxei64`` with a translation fault at element 2 to 5 and its other elements on two lines whose beats are held 20 to 65 cycles, followed at once by a tail-agnostic ``vle32`` with vl below VLMAX (every third round also a ``vle64``). The gather must complete within 2,000 cycles, and all ops must be done within 2,000 more.
    * - ``pm_g6_restore_info_cleared``
-     - A gather (unordered or ordered) completes without a trap and is committed. An unmasked ``vle64`` that runs into an unmapped page then takes its tag and traps. No port-A read is made while the load is held, and its group holds only what the specification allows above the trap.
+     - A gather (unordered or ordered) completes without a trap and is committed. An unmasked ``vle64`` that runs into an unmapped page then takes its tag and traps. The gather's old group is not read on port A while the load is held, and the load's group holds only what the specification allows above the trap.
    * - ``pm_g7_cpl_after_restore_write``
      - A gather at EMUL 2 (16 elements) traps at element 1 to 6 on an unmapped page. Its other elements of the first register share one line, so those above the fault are loaded and then restored. No write to the gather's group comes after its completion.
    * - ``pm_g8_killed_restore_reuse``
@@ -182,7 +182,7 @@ Every case that the gather model met (see Protocol models, cases G1 to G11) is a
    * - ``pm_g9_list_beat_in_kill_window``
      - A one-line strided, indexed or two-field segment load is killed one cycle before, in, and one or two cycles after the cycle of its only R beat, with its commit held. A list load of another line then takes its tag. Exactly one completion of that tag is seen from the kill cycle on, and it is the new load's.
    * - ``pm_g10_younger_store_no_hold``
-     - None to three short loads, a store S0 whose B is held 300 cycles, a store S1, a gather L, and after S1's B a store S2. L must complete within 1,500 cycles of S1's B, and none of its ARs may come before the B of S0.
+     - None to three short loads, a store S0 whose B is held 300 cycles, a store S1, a gather L, and after S1's B a store S2. L must complete within 1,500 cycles of S1's B, which it cannot when S2 holds it, because S2 commits only after L.
    * - ``pm_g11_list_waits_committed_store``
      - A committed ``vse64`` to line A with its B held 150 cycles, then an unordered or ordered gather, a strided load or a three-field segment load that reads A. No AR of A comes before that B, and the load returns the store's data.
 

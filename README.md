@@ -88,7 +88,7 @@ The gather targets, and the kill figure with the 64 reads coming from one gather
 ## Known issues
 
 - Strided, indexed and segment accesses are not built; they complete as illegal instructions. The gather throughput targets are therefore not measured. The tests of these kinds (see the Test plan) are written against the Interface specification and listed in `dv/tests/known_issues.txt` until the kinds land.
-- The read watchdog, the write watchdog, SECDED on the reassembly and store buffers, and the corrected-error counters are not built. The tests `read_timeout` and `late_fault_after_timeout` fail for this reason and are listed in `dv/tests/known_issues.txt`.
+- The read watchdog, the write watchdog, SECDED on the reassembly and store buffers, and the corrected-error counters are not built. The tests `read_timeout` and `late_fault_after_timeout` fail for this reason and are listed in `dv/tests/known_issues.txt`, and `pm_g1_ordered_timeout_next_ar` needs the read watchdog as well as ordered gathers.
 - A contiguous load that is checked against an older store translates its pages again in its pass, so a page-table change between the check and the pass is seen without a fence. The tests `load_remap_after_check` and `load_fault_at_check_then_mapped` fail for this reason and are listed in `dv/tests/known_issues.txt`.
 - The formal proofs are bounded (depths 12 to 26 at VLEN 128, four read IDs and four tags) and cover only the read tracker and writeback.
 - Coverage counts Verilator's line and branch points; continuous assignments without `?:` (most of the decode in `ojv_disp`) carry no point, and expression and toggle coverage are not collected.
