@@ -137,22 +137,22 @@ The Murphi models (see Protocol model) found no violation of the rules in the un
      - A gather's restore request waits while the AGU runs another load's pass whose agnostic fill waits for wb. If wb refuses fills while the request waits, the pass never ends and the AGU never takes the request.
      - deadlock
      - wb keeps accepting fills and consuming beats of every tag while a restore request waits.
-     - ``pm_g5_restore_with_fill`` (case G5), a known issue until gathers are built
+     - ``pm_g5_restore_with_fill`` and ``gather_fault_with_fill`` (case G5), known issues until gathers are built
    * - P5
      - A tag's restore information outlives its gather, so a unit-stride load that reuses the tag and traps is restored from the old VDOLD. Related slips: completing at the acceptance of the last restore fill, and a restore job that survives the kill of its tag.
      - wrong result
      - wb clears the restore information at completion and kill and completes after the last restore write. The AGU drops a killed tag's restore job, port-A read and offered fill in the kill cycle.
-     - ``pm_g6_restore_info_cleared``, ``pm_g7_cpl_after_restore_write`` and ``pm_g8_killed_restore_reuse`` (cases G6 to G8), known issues until gathers are built
+     - ``pm_g6_restore_info_cleared`` and ``restore_tag_reuse`` (G6), ``pm_g7_cpl_after_restore_write`` and the LMUL-2 rounds of ``gather_straddle_fault`` (G7, where the VRF monitor fails any write after the completion), ``pm_g8_killed_restore_reuse`` and ``restore_kill_reuse`` (G8), known issues until gathers are built
    * - P6
      - ord allocates an entry and writes its age row but leaves its column in the other rows, so an older list load is held by a younger store that can never commit first.
      - deadlock
      - Allocation clears the entry's column in every other row.
-     - ``pm_g10_younger_store_no_hold`` (case G10), with ``pm_g11_list_waits_committed_store`` (G11) for the hold it must keep, known issues until list loads are built
+     - ``pm_g10_younger_store_no_hold`` and ``list_load_between_stores`` (case G10), with ``pm_g11_list_waits_committed_store`` and ``gather_after_held_store`` (G11) for the hold it must keep, known issues until list loads are built
    * - P7
      - rtrk clears its ordered-read register on a read timeout or on a kill, so the next ordered line is issued before the outstanding beat.
      - ordering
      - The register is cleared only by the R beat of its ID.
-     - ``pm_g1_ordered_timeout_next_ar`` and ``pm_g2_ordered_kill_reuse`` (cases G1 and G2), known issues until ordered gathers and the read watchdog are built
+     - ``pm_g1_ordered_timeout_next_ar`` (G1) and ``pm_g2_ordered_kill_reuse`` and ``ordered_gather_kill_reuse`` (G2), known issues until ordered gathers and, for G1, the read watchdog are built
 
 Later changes
 -------------

@@ -482,7 +482,7 @@ store's checks. Its test is G4's.
        line on B.
      - Y raises no AR until A's beat has arrived. A's beat is discarded, its
        ID is freed after it, and Y completes with memory data.
-     - ``pm_g2_ordered_kill_reuse``
+     - ``pm_g2_ordered_kill_reuse``, ``ordered_gather_kill_reuse``
    * - G3
      - model, while written
      - A store to page 0 is in ord, so a younger masked ``vle64`` is checked.
@@ -509,14 +509,14 @@ store's checks. Its test is G4's.
        whose fill is then offered to wb.
      - The fill is accepted, the load's pass ends, the AGU takes the restore,
        and both ops complete.
-     - ``pm_g5_restore_with_fill``
+     - ``pm_g5_restore_with_fill``, ``gather_fault_with_fill``
    * - G6
      - planted: wb keeps the restore information of a tag after completion
      - A gather with tag 5 completes without trap and is committed. A
        unit-stride load reuses tag 5 and faults.
      - The load traps with no port-A read of the gather's VDOLD and no
        restore write.
-     - ``pm_g6_restore_info_cleared``
+     - ``pm_g6_restore_info_cleared``, ``restore_tag_reuse``
    * - G7
      - planted: wb completes when the last restore fill is accepted
      - A gather with EMUL 2 traps, so two restore fills are sent.
@@ -528,7 +528,7 @@ store's checks. Its test is G4's.
        restore request. A new gather reuses tag 2.
      - No VRF write to the killed gather's destination after the kill
        cycle. The new gather's lines and completion are its own.
-     - ``pm_g8_killed_restore_reuse``
+     - ``pm_g8_killed_restore_reuse``, ``restore_kill_reuse``
    * - G9
      - model, while written
      - A list load's only beat arrives in the cycle its kill arrives, and
@@ -543,14 +543,14 @@ store's checks. Its test is G4's.
        entry 0. S1 is committed and leaves. A store S2, younger than L, is
        allocated entry 1.
      - L is not held by S2. L completes, then S2 is committed and performs.
-     - ``pm_g10_younger_store_no_hold``
+     - ``pm_g10_younger_store_no_hold``, ``list_load_between_stores``
    * - G11
      - planted: the list-load hold looks only at uncommitted stores
      - A ``vse64`` to line A is committed and its B held. A younger
        ``vluxei64`` reads line A.
      - The gather raises no AR until the store's B has returned and the
        store has left ord, and it returns the store's data.
-     - ``pm_g11_list_waits_committed_store``
+     - ``pm_g11_list_waits_committed_store``, ``gather_after_held_store``
 
 What the models leave out
 -------------------------
