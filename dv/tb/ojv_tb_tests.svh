@@ -2801,6 +2801,8 @@ task automatic test_pm_g3_checked_fault_only_active();
     push(mk_op(0, UMOP_NORMAL, eew, eew, 8, vmax, 0, 0, round % 2, round / 2 % 2,
                page1 - longint'(split * ebytes), 8));
     pm_wait_accepted(ld_seq, 300, $sformatf("round %0d: load", round));
+    if (pm_first_b(pm_line(st_base, 1)) != 0)
+      fail($sformatf("tb: round %0d: the store's B came before the load was accepted", round));
     drain();
     pm_log_stop();
 
