@@ -8,7 +8,7 @@ Handshakes named ``*_valid`` / ``*_ready`` transfer in a cycle where both are hi
 Kill broadcast
 --------------
 
-``disp`` turns ``s_kill_valid``/``s_kill_tag`` in cycle N into ``kill_valid`` and ``kill_mask`` (one bit per tag) in cycle N+1, registered. ``kill_mask`` holds every held, uncommitted tag accepted at or after the killed one, plus a tag accepted in cycle N itself. ``kill_now_mask`` is the same set computed combinationally in cycle N; only the completion arbiter uses it. In cycle N+1 ``ord`` drives ``kill_ent``, combinationally, with one bit per op-table entry that is killed: the entry is valid, not committed, and its tag is in ``kill_mask``.
+``disp`` turns ``s_kill_valid``/``s_kill_tag`` in cycle N into ``kill_valid`` and ``kill_mask`` (one bit per tag) in cycle N+1, registered. ``kill_mask`` holds every held, uncommitted tag accepted at or after the killed one, plus a tag accepted in cycle N itself. ``disp`` also registers, for the completion picked by the arbiter in cycle N, the set of held tags at or before it in dispatch order, so that in cycle N+1 ``kill_out_now`` says with one lookup by ``s_kill_tag`` whether that cycle's kill removes the completion on the output. In cycle N+1 ``ord`` drives ``kill_ent``, combinationally, with one bit per op-table entry that is killed: the entry is valid, not committed, and its tag is in ``kill_mask``.
 
 In the cycle ``kill_valid`` is high every unit drops what it holds for the killed ops and treats an item it would accept in that cycle the same way. Load items (line stream, load lines, fills, wb ledger events, read IDs) are matched by tag, because a load's tag cannot be reused before the load is committed or killed. Store items are matched by entry through ``kill_ent``, because a committed store keeps its entry while its tag may already belong to a newer op. Items of a committed store are never killed.
 
@@ -205,7 +205,7 @@ Store lines from ``xlat`` are assembled from the slots (``sl_rel`` and ``sl_rot`
 Completion arbiter
 ------------------
 
-Three sources (``disp``, ``ord``, ``wb``) offer completions with valid/ready. The arbiter takes one per cycle into an output register and drives ``m_cpl_*`` from it, suppressing the output when its tag is in ``kill_mask`` (kill of the previous cycle) or in ``kill_now_mask`` (kill of this cycle).
+Three sources (``disp``, ``ord``, ``wb``) offer completions with valid/ready. The arbiter takes one per cycle into an output register and drives ``m_cpl_*`` from it, suppressing the output when its tag is in ``kill_mask`` (kill of the previous cycle) or when ``kill_out_now`` is set (kill of this cycle). Offers are filtered by ``kill_mask`` only, so an offer granted in the cycle of its kill reaches the output register and is suppressed there.
 
 Fence
 -----

@@ -13,7 +13,6 @@ module ojv_cpl_arb (
 
     input  wire                     kill_valid,
     input  wire [`OJV_NUM_TAGS-1:0] kill_mask,
-    input  wire [`OJV_NUM_TAGS-1:0] kill_now_mask,
     input  wire                     kill_out_now,
     output wire [   `OJV_TAG_W-1:0] pick_tag,
 
@@ -80,11 +79,13 @@ module ojv_cpl_arb (
   assign b_rec = {b_tag, b_trap, b_cause, b_vstart, b_vl_valid, b_vl};
   assign c_rec = {c_tag, c_trap, c_cause, c_vstart, c_vl_valid, c_vl};
 
-  // Killed in this cycle or by the kill of the previous cycle
+  // Offers are filtered by the kill of the previous cycle only. An offer
+  // granted in the cycle of its kill is dropped at the output one cycle later
+  // by kill_mask, which keeps the kill port off the grant and the pops.
   function automatic killed;
     input [`OJV_TAG_W-1:0] tag;
     begin
-      killed = kill_now_mask[tag] | (kill_valid & kill_mask[tag]);
+      killed = kill_valid & kill_mask[tag];
     end
   endfunction
 

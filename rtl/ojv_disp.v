@@ -44,7 +44,6 @@ module ojv_disp #(
     // Kill broadcast
     output wire                     kill_valid,
     output wire [`OJV_NUM_TAGS-1:0] kill_mask,
-    output reg  [`OJV_NUM_TAGS-1:0] kill_now_mask,
 
     // Kill filter of the completion output register
     input  wire [`OJV_TAG_W-1:0] cpl_pick_tag,
@@ -126,6 +125,7 @@ module ojv_disp #(
 
   reg     [      SEQ_W-1:0] seq_diff;
   reg     [      SEQ_W-1:0] pick_diff;
+  reg     [   NUM_TAGS-1:0] kill_now_mask;
   reg     [   NUM_TAGS-1:0] cover_reg;
   reg     [   NUM_TAGS-1:0] cover_next;
 

@@ -138,7 +138,6 @@ module ojv_lsu #(
   // Kill broadcast
   wire                       kill_valid;
   wire [  `OJV_NUM_TAGS-1:0] kill_mask;
-  wire [  `OJV_NUM_TAGS-1:0] kill_now_mask;
   wire                       kill_out_now;
   wire [     `OJV_TAG_W-1:0] cpl_pick_tag;
   wire [        NUM_OPS-1:0] kill_ent;
@@ -369,7 +368,6 @@ module ojv_lsu #(
       .kill_in_tag  (s_kill_tag),
       .kill_valid   (kill_valid),
       .kill_mask    (kill_mask),
-      .kill_now_mask(kill_now_mask),
       .cpl_pick_tag (cpl_pick_tag),
       .kill_out_now (kill_out_now),
       .op_valid     (op_valid),
@@ -793,7 +791,6 @@ module ojv_lsu #(
       .rst_n         (rst_n),
       .kill_valid    (kill_valid),
       .kill_mask     (kill_mask),
-      .kill_now_mask (kill_now_mask),
       .kill_out_now  (kill_out_now),
       .pick_tag      (cpl_pick_tag),
       .a_valid       (dcpl_valid),
