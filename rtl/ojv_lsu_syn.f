@@ -9,6 +9,8 @@ rtl/ojv_ord.v
 rtl/ojv_agu_porta.v
 rtl/ojv_agu_contig.v
 rtl/ojv_agu_walk.v
+rtl/ojv_agu_coal.v
+rtl/ojv_agu_lfill.v
 rtl/ojv_agu.v
 rtl/ojv_xlat_pcache.v
 rtl/ojv_xlat_miss.v
