@@ -1,4 +1,11 @@
 // Line coalescer of the AGU element engine
+//
+// We take up to four pieces a cycle and place each in an open line slot, so a
+// line item is built in place and leaves when its slot closes. Slots form a
+// ring of eight: closed slots wait at the head for the output register, open
+// slots (one for runs, up to four in an unordered indexed window) follow, and
+// a cycle opens at most one new slot, so a beat that needs two new lines takes
+// two cycles.
 
 `include "ojv_defs.vh"
 module ojv_agu_coal #(
@@ -48,20 +55,485 @@ module ojv_agu_coal #(
     output wire busy
 );
 
-  assign ps_ready  = 1'b0;
-  assign lq_valid  = 1'b0;
-  assign lq_kind   = 2'd0;
-  assign lq_last   = 1'b0;
-  assign lq_ent    = {$clog2(NUM_OPS) {1'b0}};
-  assign lq_tag    = {`OJV_TAG_W{1'b0}};
-  assign lq_fof    = 1'b0;
-  assign lq_va     = {`OJV_VA_W{1'b0}};
-  assign lq_bmask  = {(VLEN / 8) {1'b0}};
-  assign lq_elem   = {`OJV_ELEM_W{1'b0}};
-  assign lq_reg    = {`OJV_PREG_W{1'b0}};
-  assign lq_list   = 1'b0;
-  assign lq_ord    = 1'b0;
-  assign lq_pieces = {`OJV_PCS_W{1'b0}};
-  assign busy      = 1'b0;
+  localparam VLENB = VLEN / 8;
+  localparam LOGB = $clog2(VLENB);
+  localparam LINE_W = `OJV_VA_W - LOGB;
+  localparam ENT_W = $clog2(NUM_OPS);
+  localparam TAG_W = `OJV_TAG_W;
+  localparam PREG_W = `OJV_PREG_W;
+  localparam ELEM_W = `OJV_ELEM_W;
+  localparam PC_W = `OJV_PC_W;
+  localparam PCS_W = `OJV_PCS_W;
+  localparam NPC = `OJV_PIECES;
+  localparam BEAT = 4;
+  localparam NSLOT = 8;
+  localparam SLOT_W = 3;
+  localparam PTR_W = SLOT_W + 1;
+  localparam CNT_W = 4;
+  localparam WIN_W = ELEM_W - 3;
+
+  // Pass header fields
+  localparam H_ENT = 0;
+  localparam H_TAG = H_ENT + ENT_W;
+  localparam H_STORE = H_TAG + TAG_W;
+  localparam H_FOF = H_STORE + 1;
+  localparam H_ORD = H_FOF + 1;
+  localparam H_WIN = H_ORD + 1;
+  localparam H_REG = H_WIN + 1;
+  localparam H_W = H_REG + PREG_W;
+
+  localparam [PTR_W-1:0] SLOTS_ALL = NSLOT;
+  localparam [PTR_W-1:0] OPEN_WINDOW = 4'd4;
+  localparam [PTR_W-1:0] OPEN_RUN = 4'd1;
+  localparam [CNT_W-1:0] LINE_FULL = NPC;
+
+  integer k;
+  integer s;
+  integer j;
+
+  function hdr_killed;
+    input kill_on;
+    input [NUM_OPS-1:0] entries;
+    input [`OJV_NUM_TAGS-1:0] tags;
+    input [H_W-1:0] hdr;
+    begin
+      hdr_killed = kill_on & (hdr[H_STORE] ? entries[hdr[H_ENT+:ENT_W]] : tags[hdr[H_TAG+:TAG_W]]);
+    end
+  endfunction
+
+  // Input beat and skid
+  reg beat_valid_reg;
+  reg beat_valid_next;
+  reg [BEAT-1:0] beat_pend_reg;
+  reg [BEAT-1:0] beat_pend_next;
+  reg beat_last_reg;
+  reg beat_last_next;
+  reg [H_W-1:0] beat_hdr_reg;
+  reg [H_W-1:0] beat_hdr_next;
+  reg [BEAT*LINE_W-1:0] beat_line_reg;
+  reg [BEAT*LINE_W-1:0] beat_line_next;
+  reg [BEAT*PC_W-1:0] beat_pcs_reg;
+  reg [BEAT*PC_W-1:0] beat_pcs_next;
+  reg skid_valid_reg;
+  reg skid_valid_next;
+  reg [BEAT-1:0] skid_pend_reg;
+  reg skid_last_reg;
+  reg [H_W-1:0] skid_hdr_reg;
+  reg [BEAT*LINE_W-1:0] skid_line_reg;
+  reg [BEAT*PC_W-1:0] skid_pcs_reg;
+
+  // Slot ring
+  reg [PTR_W-1:0] head_reg;
+  reg [PTR_W-1:0] head_next;
+  reg [PTR_W-1:0] open_reg;
+  reg [PTR_W-1:0] open_next;
+  reg [PTR_W-1:0] tail_reg;
+  reg [PTR_W-1:0] tail_next;
+  reg [WIN_W-1:0] win_reg;
+  reg [WIN_W-1:0] win_next;
+  reg [NSLOT-1:0] slot_valid_reg;
+  reg [NSLOT-1:0] slot_valid_next;
+  reg [NSLOT-1:0] slot_last_reg;
+  reg [NSLOT-1:0] slot_last_next;
+  reg [NSLOT-1:0] slot_end_reg;
+  reg [NSLOT-1:0] slot_end_next;
+  reg [NSLOT*H_W-1:0] slot_hdr_reg;
+  reg [NSLOT*H_W-1:0] slot_hdr_next;
+  reg [NSLOT*LINE_W-1:0] slot_line_reg;
+  reg [NSLOT*LINE_W-1:0] slot_line_next;
+  reg [NSLOT*CNT_W-1:0] slot_cnt_reg;
+  reg [NSLOT*CNT_W-1:0] slot_cnt_next;
+  reg [NSLOT*VLENB-1:0] slot_bmask_reg;
+  reg [NSLOT*VLENB-1:0] slot_bmask_next;
+  reg [NSLOT*PCS_W-1:0] slot_pcs_reg;
+  reg [NSLOT*PCS_W-1:0] slot_pcs_next;
+
+  // Output register
+  reg out_valid_reg;
+  reg out_valid_next;
+  reg out_last_reg;
+  reg out_last_next;
+  reg out_end_reg;
+  reg out_end_next;
+  reg [H_W-1:0] out_hdr_reg;
+  reg [H_W-1:0] out_hdr_next;
+  reg [LINE_W-1:0] out_line_reg;
+  reg [LINE_W-1:0] out_line_next;
+  reg [VLENB-1:0] out_bmask_reg;
+  reg [VLENB-1:0] out_bmask_next;
+  reg [PCS_W-1:0] out_pcs_reg;
+  reg [PCS_W-1:0] out_pcs_next;
+
+  // Input side
+  wire [H_W-1:0] ps_hdr = {
+    ps_reg, ps_window, ps_ord, ps_fof, ps_kind == `OJV_ITEM_STORE, ps_tag, ps_ent
+  };
+  wire in_fire = ps_valid & ps_ready;
+  wire in_killed = hdr_killed(kill_valid, kill_ent, kill_mask, ps_hdr);
+  wire beat_killed = hdr_killed(kill_valid, kill_ent, kill_mask, beat_hdr_reg);
+  wire skid_killed = hdr_killed(kill_valid, kill_ent, kill_mask, skid_hdr_reg);
+  wire out_killed = hdr_killed(kill_valid, kill_ent, kill_mask, out_hdr_reg);
+  wire work = beat_valid_reg & ~beat_killed;
+  wire win_mode = beat_hdr_reg[H_WIN];
+
+  // Ring occupancy
+  wire [PTR_W-1:0] used_count = tail_reg - head_reg;
+  wire [PTR_W-1:0] open_count = tail_reg - open_reg;
+  wire [PTR_W-1:0] closed_count = open_reg - head_reg;
+  wire [SLOT_W-1:0] newest = tail_reg[SLOT_W-1:0] - 1'b1;
+  wire room = (used_count != SLOTS_ALL);
+  wire [PTR_W-1:0] open_max = win_mode ? OPEN_WINDOW : OPEN_RUN;
+
+  // Beat pieces and slot state, unpacked
+  reg [PC_W-1:0] piece[0:BEAT-1];
+  reg [LINE_W-1:0] line[0:BEAT-1];
+  reg [WIN_W-1:0] piece_win[0:BEAT-1];
+  reg [VLENB-1:0] piece_bmask[0:BEAT-1];
+  reg [SLOT_W-1:0] slot_dist[0:NSLOT-1];
+  reg [NSLOT-1:0] slot_open;
+  reg [NSLOT-1:0] slot_killed;
+  reg [BEAT*NSLOT-1:0] hit;
+  reg [BEAT*BEAT-1:0] same_line;
+  reg [6:0] piece_hi;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [ELEM_W-1:0] piece_elem;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @* begin
+    for (k = 0; k < BEAT; k = k + 1) begin
+      piece[k] = beat_pcs_reg[k*PC_W+:PC_W];
+      line[k] = beat_line_reg[k*LINE_W+:LINE_W];
+      piece_elem = piece[k][`OJV_PC_ELEM];
+      piece_win[k] = piece_elem[ELEM_W-1:3];
+      piece_hi = {1'b0, piece[k][`OJV_PC_OFF]} + {4'd0, piece[k][`OJV_PC_LEN]};
+      for (j = 0; j < VLENB; j = j + 1) begin
+        piece_bmask[k][j] = (j >= piece[k][`OJV_PC_OFF]) && (j <= piece_hi);
+      end
+    end
+    for (s = 0; s < NSLOT; s = s + 1) begin
+      slot_dist[s]   = s[SLOT_W-1:0] - open_reg[SLOT_W-1:0];
+      slot_open[s]   = ({1'b0, slot_dist[s]} < open_count);
+      slot_killed[s] = hdr_killed(kill_valid, kill_ent, kill_mask, slot_hdr_reg[s*H_W+:H_W]);
+    end
+
+    // Line matches: against open slots, and between pieces of the beat
+    for (k = 0; k < BEAT; k = k + 1) begin
+      for (s = 0; s < NSLOT; s = s + 1) begin
+        hit[k*NSLOT+s] = slot_open[s] && (slot_line_reg[s*LINE_W+:LINE_W] == line[k]) &&
+            (!win_mode || (piece_win[k] == win_reg));
+      end
+      for (j = 0; j < BEAT; j = j + 1) begin
+        same_line[k*BEAT+j] = (line[k] == line[j]) && (!win_mode || (piece_win[k] == piece_win[j]));
+      end
+    end
+  end
+
+  // Placement of the beat's pieces
+  reg [BEAT-1:0] take;
+  reg [BEAT-1:0] to_new;
+  reg [SLOT_W-1:0] to_slot[0:BEAT-1];
+  reg [SLOT_W-1:0] to_pos[0:BEAT-1];
+  reg [NSLOT*3-1:0] joins;
+  reg [2:0] new_count;
+  reg opened;
+  reg [1:0] first_new;
+  reg stop;
+  reg [NSLOT-1:0] closing;
+  reg [PTR_W-1:0] open_closed;
+  reg old_ok;
+  reg old_full;
+  reg [SLOT_W-1:0] old_slot;
+  reg [SLOT_W-1:0] full_slot;
+  reg [CNT_W-1:0] fill_level;
+  reg end_now;
+  reg end_alloc;
+  reg mark_newest;
+  reg pass_killed;
+  reg beat_done;
+  reg beat_load;
+
+  always @* begin
+    take = {BEAT{1'b0}};
+    to_new = {BEAT{1'b0}};
+    joins = {(NSLOT * 3) {1'b0}};
+    new_count = 3'd0;
+    opened = 1'b0;
+    first_new = 2'd0;
+    stop = 1'b0;
+    closing = {NSLOT{1'b0}};
+    open_closed = open_reg;
+    old_ok = 1'b0;
+    old_full = 1'b0;
+    old_slot = {SLOT_W{1'b0}};
+    full_slot = {SLOT_W{1'b0}};
+    fill_level = {CNT_W{1'b0}};
+    for (k = 0; k < BEAT; k = k + 1) begin
+      to_slot[k] = {SLOT_W{1'b0}};
+      to_pos[k]  = {SLOT_W{1'b0}};
+    end
+
+    for (k = 0; k < BEAT; k = k + 1) begin
+      if (work && beat_pend_reg[k] && !stop) begin
+        old_ok = 1'b0;
+        old_full = 1'b0;
+        old_slot = {SLOT_W{1'b0}};
+        full_slot = {SLOT_W{1'b0}};
+        for (s = 0; s < NSLOT; s = s + 1) begin
+          fill_level = slot_cnt_reg[s*CNT_W+:CNT_W] + {1'b0, joins[s*3+:3]};
+          if (hit[k*NSLOT+s] && !closing[s]) begin
+            if (fill_level < LINE_FULL) begin
+              old_ok   = 1'b1;
+              old_slot = s[SLOT_W-1:0];
+            end else begin
+              old_full  = 1'b1;
+              full_slot = s[SLOT_W-1:0];
+            end
+          end
+        end
+
+        if (old_ok) begin
+          // Join an open line
+          take[k] = 1'b1;
+          to_slot[k] = old_slot;
+          fill_level = slot_cnt_reg[old_slot*CNT_W+:CNT_W] + {1'b0, joins[old_slot*3+:3]};
+          to_pos[k] = fill_level[SLOT_W-1:0];
+          joins[old_slot*3+:3] = joins[old_slot*3+:3] + 1'b1;
+        end else if (opened && same_line[k*BEAT+{30'd0, first_new}]) begin
+          // Join the line opened this cycle
+          take[k]   = 1'b1;
+          to_new[k] = 1'b1;
+          to_pos[k] = new_count;
+          new_count = new_count + 1'b1;
+        end else if (!opened && room) begin
+          // Open a line, closing what must close first
+          take[k] = 1'b1;
+          to_new[k] = 1'b1;
+          opened = 1'b1;
+          first_new = k[1:0];
+          new_count = 3'd1;
+          if (win_mode && (open_count != {PTR_W{1'b0}}) && (piece_win[k] != win_reg)) begin
+            closing = slot_open;
+            open_closed = tail_reg;
+          end else if (old_full) begin
+            for (s = 0; s < NSLOT; s = s + 1) begin
+              closing[s] = slot_open[s] && (slot_dist[s] <= slot_dist[full_slot]);
+            end
+            open_closed = open_reg + {1'b0, slot_dist[full_slot]} + 1'b1;
+          end else if (open_count == open_max) begin
+            closing[open_reg[SLOT_W-1:0]] = 1'b1;
+            open_closed = open_reg + 1'b1;
+          end
+        end else begin
+          stop = 1'b1;
+        end
+      end
+    end
+
+    // Pass end: the newest line takes the last flag, or an end item is queued
+    end_now = work && beat_last_reg && ((beat_pend_reg & ~take) == {BEAT{1'b0}}) &&
+        (opened || (open_count != {PTR_W{1'b0}}) || room);
+    end_alloc = end_now && !opened && (open_count == {PTR_W{1'b0}});
+    mark_newest = end_now && !opened && (open_count != {PTR_W{1'b0}});
+
+    // A kill of the pass that owns the open lines closes them; their slots drop
+    pass_killed = (open_count != {PTR_W{1'b0}}) && slot_killed[newest];
+
+    beat_done = work && ((beat_pend_reg & ~take) == {BEAT{1'b0}}) && (!beat_last_reg || end_now);
+    beat_load = !beat_valid_reg || beat_killed || beat_done;
+  end
+
+  // Next state
+  reg [VLENB-1:0] new_bmask;
+  reg [PCS_W-1:0] new_pcs;
+  reg [SLOT_W-1:0] slot_idx;
+  reg pop;
+  reg out_free;
+
+  always @* begin
+    // Beat and skid
+    beat_valid_next = beat_valid_reg && !beat_killed;
+    beat_pend_next  = beat_pend_reg & ~take;
+    beat_last_next  = beat_last_reg;
+    beat_hdr_next   = beat_hdr_reg;
+    beat_line_next  = beat_line_reg;
+    beat_pcs_next   = beat_pcs_reg;
+    skid_valid_next = skid_valid_reg && !skid_killed;
+    if (beat_load) begin
+      if (skid_valid_reg && !skid_killed) begin
+        beat_valid_next = 1'b1;
+        beat_pend_next  = skid_pend_reg;
+        beat_last_next  = skid_last_reg;
+        beat_hdr_next   = skid_hdr_reg;
+        beat_line_next  = skid_line_reg;
+        beat_pcs_next   = skid_pcs_reg;
+        skid_valid_next = 1'b0;
+      end else begin
+        beat_valid_next = in_fire && !in_killed;
+        beat_pend_next  = ps_pvalid;
+        beat_last_next  = ps_last;
+        beat_hdr_next   = ps_hdr;
+        beat_line_next  = ps_line;
+        beat_pcs_next   = ps_piece;
+      end
+    end else if (in_fire && !in_killed) begin
+      skid_valid_next = 1'b1;
+    end
+
+    // New line contents
+    new_bmask = {VLENB{1'b0}};
+    new_pcs   = {PCS_W{1'b0}};
+    for (k = 0; k < BEAT; k = k + 1) begin
+      if (take[k] && to_new[k]) begin
+        new_bmask = new_bmask | piece_bmask[k];
+        for (j = 0; j < BEAT; j = j + 1) begin
+          if (to_pos[k] == j[SLOT_W-1:0]) begin
+            new_pcs[j*PC_W+:PC_W] = piece[k];
+          end
+        end
+      end
+    end
+
+    // Ring pointers
+    out_free  = !out_valid_reg || lq_ready || out_killed;
+    pop       = (closed_count != {PTR_W{1'b0}}) && out_free;
+    head_next = head_reg + {{(PTR_W - 1) {1'b0}}, pop};
+    tail_next = tail_reg + {{(PTR_W - 1) {1'b0}}, opened || end_alloc};
+    open_next = open_closed;
+    if (end_now) begin
+      open_next = tail_next;
+    end
+    if (pass_killed) begin
+      open_next = tail_reg;
+    end
+    win_next = opened ? piece_win[first_new] : win_reg;
+
+    // Slots
+    slot_valid_next = slot_valid_reg & ~slot_killed;
+    slot_last_next = slot_last_reg;
+    slot_end_next = slot_end_reg;
+    slot_hdr_next = slot_hdr_reg;
+    slot_line_next = slot_line_reg;
+    slot_cnt_next = slot_cnt_reg;
+    slot_bmask_next = slot_bmask_reg;
+    slot_pcs_next = slot_pcs_reg;
+    for (s = 0; s < NSLOT; s = s + 1) begin
+      slot_cnt_next[s*CNT_W+:CNT_W] = slot_cnt_reg[s*CNT_W+:CNT_W] + {1'b0, joins[s*3+:3]};
+      for (k = 0; k < BEAT; k = k + 1) begin
+        if (take[k] && !to_new[k] && (to_slot[k] == s[SLOT_W-1:0])) begin
+          slot_bmask_next[s*VLENB+:VLENB] = slot_bmask_next[s*VLENB+:VLENB] | piece_bmask[k];
+          slot_pcs_next[(s*NPC+{29'd0, to_pos[k]})*PC_W+:PC_W] = piece[k];
+        end
+      end
+      if (mark_newest && (newest == s[SLOT_W-1:0])) begin
+        slot_last_next[s] = 1'b1;
+      end
+    end
+    slot_idx = tail_reg[SLOT_W-1:0];
+    if (opened || end_alloc) begin
+      slot_valid_next[slot_idx] = 1'b1;
+      slot_last_next[slot_idx] = end_now;
+      slot_end_next[slot_idx] = end_alloc;
+      slot_hdr_next[slot_idx*H_W+:H_W] = beat_hdr_reg;
+      slot_line_next[slot_idx*LINE_W+:LINE_W] = line[first_new];
+      slot_cnt_next[slot_idx*CNT_W+:CNT_W] = {1'b0, new_count};
+      slot_bmask_next[slot_idx*VLENB+:VLENB] = new_bmask;
+      slot_pcs_next[slot_idx*PCS_W+:PCS_W] = new_pcs;
+    end
+
+    // Output register
+    slot_idx       = head_reg[SLOT_W-1:0];
+    out_valid_next = out_valid_reg && !lq_ready && !out_killed;
+    out_last_next  = out_last_reg;
+    out_end_next   = out_end_reg;
+    out_hdr_next   = out_hdr_reg;
+    out_line_next  = out_line_reg;
+    out_bmask_next = out_bmask_reg;
+    out_pcs_next   = out_pcs_reg;
+    if (pop) begin
+      out_valid_next = slot_valid_reg[slot_idx] && !slot_killed[slot_idx];
+      out_last_next  = slot_last_reg[slot_idx];
+      out_end_next   = slot_end_reg[slot_idx];
+      out_hdr_next   = slot_hdr_reg[slot_idx*H_W+:H_W];
+      out_line_next  = slot_line_reg[slot_idx*LINE_W+:LINE_W];
+      out_bmask_next = slot_bmask_reg[slot_idx*VLENB+:VLENB];
+      out_pcs_next   = slot_pcs_reg[slot_idx*PCS_W+:PCS_W];
+    end
+  end
+
+  // Control registers
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beat_valid_reg <= 1'b0;
+      skid_valid_reg <= 1'b0;
+      head_reg       <= {PTR_W{1'b0}};
+      open_reg       <= {PTR_W{1'b0}};
+      tail_reg       <= {PTR_W{1'b0}};
+      win_reg        <= {WIN_W{1'b0}};
+      slot_valid_reg <= {NSLOT{1'b0}};
+      slot_last_reg  <= {NSLOT{1'b0}};
+      slot_end_reg   <= {NSLOT{1'b0}};
+      slot_cnt_reg   <= {(NSLOT * CNT_W) {1'b0}};
+      out_valid_reg  <= 1'b0;
+      out_last_reg   <= 1'b0;
+      out_end_reg    <= 1'b0;
+    end else begin
+      beat_valid_reg <= beat_valid_next;
+      skid_valid_reg <= skid_valid_next;
+      head_reg       <= head_next;
+      open_reg       <= open_next;
+      tail_reg       <= tail_next;
+      win_reg        <= win_next;
+      slot_valid_reg <= slot_valid_next;
+      slot_last_reg  <= slot_last_next;
+      slot_end_reg   <= slot_end_next;
+      slot_cnt_reg   <= slot_cnt_next;
+      out_valid_reg  <= out_valid_next;
+      out_last_reg   <= out_last_next;
+      out_end_reg    <= out_end_next;
+    end
+  end
+
+  // Datapath registers, not reset
+  always @(posedge clk) begin
+    beat_pend_reg  <= beat_pend_next;
+    beat_last_reg  <= beat_last_next;
+    beat_hdr_reg   <= beat_hdr_next;
+    beat_line_reg  <= beat_line_next;
+    beat_pcs_reg   <= beat_pcs_next;
+    slot_hdr_reg   <= slot_hdr_next;
+    slot_line_reg  <= slot_line_next;
+    slot_bmask_reg <= slot_bmask_next;
+    slot_pcs_reg   <= slot_pcs_next;
+    out_hdr_reg    <= out_hdr_next;
+    out_line_reg   <= out_line_next;
+    out_bmask_reg  <= out_bmask_next;
+    out_pcs_reg    <= out_pcs_next;
+    if (in_fire && !beat_load) begin
+      skid_pend_reg <= ps_pvalid;
+      skid_last_reg <= ps_last;
+      skid_hdr_reg  <= ps_hdr;
+      skid_line_reg <= ps_line;
+      skid_pcs_reg  <= ps_piece;
+    end
+  end
+
+  // Outputs
+  assign ps_ready = rst_n && !skid_valid_reg;
+  assign lq_valid = out_valid_reg;
+  assign lq_kind   = out_hdr_reg[H_STORE] ?
+      (out_end_reg ? `OJV_ITEM_STORE_END : `OJV_ITEM_STORE) :
+      (out_end_reg ? `OJV_ITEM_LOAD_END : `OJV_ITEM_LOAD);
+  assign lq_last = out_last_reg;
+  assign lq_ent = out_hdr_reg[H_ENT+:ENT_W];
+  assign lq_tag = out_hdr_reg[H_TAG+:TAG_W];
+  assign lq_fof = out_hdr_reg[H_FOF];
+  assign lq_va = {out_line_reg, {LOGB{1'b0}}};
+  assign lq_bmask = out_end_reg ? {VLENB{1'b0}} : out_bmask_reg;
+  assign lq_elem = out_end_reg ? {ELEM_W{1'b0}} : out_pcs_reg[`OJV_PC_ELEM];
+  assign lq_reg = out_hdr_reg[H_REG+:PREG_W];
+  assign lq_list = 1'b1;
+  assign lq_ord = out_hdr_reg[H_ORD];
+  assign lq_pieces = out_pcs_reg;
+  assign busy = beat_valid_reg || skid_valid_reg || (used_count != {PTR_W{1'b0}}) || out_valid_reg;
 
 endmodule
