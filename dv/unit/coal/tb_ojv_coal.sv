@@ -539,6 +539,10 @@ module tb_ojv_coal;
     cycle <= cycle + 1;
     if (rst_n) begin
       coal_item_t got;
+      bit hold_beat;
+      bit hold_kill;
+      hold_beat = ps_valid && !ps_ready;
+      hold_kill = 1'b0;
       fill_side();
       got.kind   = lq_kind;
       got.last   = lq_last;
@@ -672,6 +676,8 @@ module tb_ojv_coal;
           else km[cur.tag] = 1'b1;
           cur.started = 1'b1;
           cur = null;
+          // A beat already offered stays until the kill removes it
+          hold_kill = hold_beat;
         end
         if (lf_kill_wait == 0 && lf_live.size() > 0) begin
           kv = 1'b1;
@@ -701,8 +707,8 @@ module tb_ojv_coal;
         made++;
         beat_pos = 0;
       end
-      ps_valid <= 1'b0;
-      if (cur != null && !(cur.kill_beat == beat_pos) && !chance(gap_pct)) begin
+      if (!hold_kill) ps_valid <= 1'b0;
+      if (cur != null && !(cur.kill_beat == beat_pos) && (hold_beat || !chance(gap_pct))) begin
         coal_beat_t bt;
         bt = cur.beats[beat_pos];
         cur.started = 1'b1;
