@@ -70,7 +70,7 @@ Tests
    * - ``read_timeout``, ``late_fault_after_timeout``
      - a read held past the watchdog limit, alone and before a page fault on a later line; known issues until the watchdog is built
 
-Unit testbenches: ``dv/unit/agu`` (line walk, fills, active bytes, abort, kill, back-to-back throughput), ``dv/unit/rtrk`` (ID lifecycle under out-of-order beats, kills and ARREADY backpressure, including a kill in the cycle of the last beat), ``dv/unit/st`` (capture, assembly, strobes, the overlap hold, kills during capture, store throughput).
+Unit testbenches: ``dv/unit/agu`` (line walk, fills, active bytes, abort, kill, back-to-back throughput), ``dv/unit/rtrk`` (ID lifecycle under out-of-order beats, kills and ARREADY backpressure, including a kill in the cycle of the last beat), ``dv/unit/st`` (capture, assembly, strobes, the overlap hold, kills during capture, store throughput), ``dv/unit/coal`` (the coalescer and the list fill generator against a reference splitter and coalescer: strided, segment and indexed passes with random indices, masks, elements split across lines and kills in mid-pass, every active byte carried exactly once, item order, one last item per pass, fill byte masks, and the 8-in-2 gather rate of the coalescer alone).
 
 Planned
 -------

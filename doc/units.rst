@@ -152,6 +152,29 @@ Inside the AGU, the element engine (``ojv_agu_elem``) hands pieces to the coales
 
 The AGU top runs one pass at a time. A pass is taken by the contiguous engine or the element engine according to its op, and it is not started while the other engine still has items of an earlier pass to send, so the items of one pass stay consecutive on the line stream.
 
+Coalescer
+~~~~~~~~~
+
+The coalescer (``ojv_agu_coal``) keeps a ring of eight line slots. A piece whose line matches an open slot is appended to that slot in place, and any other piece opens the slot at the tail of the ring. Closed slots wait at the head for the output register, which sends one item per cycle. We place a beat in one cycle as long as it needs at most one new slot, and a beat whose pieces open two new lines takes two cycles. An 8-element window that falls in two lines therefore takes at most three cycles (2.67 elements per cycle), and random indices go at one piece per cycle, which is also the output rate.
+
+Open lines close lazily: at the first piece of the next window, when a new line needs the place of the oldest one, or at the end of the pass. This gives the same items as closing them at the end of the window. In an unordered window, a piece whose line already holds 8 pieces closes that line and every line opened before it, then opens a new line, so items still leave in the order their lines were opened. In a run, a full line simply closes. The newest line of a pass stays open until the ``ps_last`` beat has been placed and then takes ``lq_last``; a pass that placed no piece ends with an end item.
+
+A kill drops the killed slots, the held beats and the output item in the kill cycle, and a killed slot leaves the ring as a one-cycle bubble. The coalescer does not take ``abort``: the engine's empty ``ps_last`` beat closes the open lines, and ``xlat`` drops those whose elements all lie above the fault. ``busy`` is high while the coalescer holds a beat, a slot or an item. ``lq_pre``, ``lq_ppn``, ``lq_rel`` and ``lq_rot`` of list items are driven by the AGU top.
+
+The fill generator (``ojv_agu_lfill``) takes the op record and the mask register of a load pass and sends the pass's agnostic fills in register order. It looks at one register per cycle and skips registers without an agnostic byte. A store, or a load with no agnostic policy in effect (``VTA`` clear, and ``VMA`` clear or the op unmasked), is taken without a cycle of work. ``busy`` stays high until the last fill has been taken, so the engine can hold back ``ps_last`` on it. A kill of the op's tag drops the op and its pending fill.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``lf_valid``, ``lf_ready``
+     - a load pass's op for the fill generator
+   * - ``lf_rec``, ``lf_mask``
+     - its op record and the value of its mask register (``VMASK``), read by the engine; held by the generator after the handshake
+   * - ``busy`` (both modules)
+     - a beat, slot, item, op or fill is still held
+
 Destination restore of indexed loads
 ------------------------------------
 

@@ -54,7 +54,7 @@ runs, in order:
 | --- | --- |
 | `make lint` | Verilator -Wall and slang on the simulation build and on the synthesis build (register-file macros) |
 | `make elab` | Yosys elaboration of the whole design: no latch, no combinational loop, no undriven or multiply driven net |
-| `make test` | the unit testbenches of agu, rtrk and st, then every top-level test of `dv/tests/list.txt` against the reference model, with the performance tests |
+| `make test` | the unit testbenches of agu, rtrk, st and coal (coalescer and list fills), then every top-level test of `dv/tests/list.txt` against the reference model, with the performance tests |
 | `make formal` | bounded SymbiYosys proofs of the read-ID lifecycle, kill drain and load completion at VLEN 128 with four read IDs |
 | `make coverage` | line, branch and cover-point coverage of the RTL over the same runs as `make test` |
 | `make mutants` | the 29 one-line deliberate test bugs of `dv/mutants/table.tsv`, each applied to a copy of the RTL and run against the test that must catch it |
