@@ -148,7 +148,7 @@ List loads are *wide* in ``ord``: they are held until every older store has left
 
 Agnostic fills of list loads are produced by the element engine in the same form as the contiguous engine's: one fill per data register with agnostic bytes, where register ``VD + r`` holds field ``r >> DEMUL`` for segments ``((r mod 2^DEMUL) x 64) >> EEW`` onward, and bytes past ``EVL`` (tail, ``VTA``) or of masked-off segments (``VMA``) are agnostic.
 
-Inside the AGU, the element engine (``ojv_agu_elem``) hands pieces to the coalescer (``ojv_agu_coal``) on a *piece stream*, one beat per cycle with ``ps_valid``/``ps_ready``. A beat carries the pass header (``ps_ent``, ``ps_tag``, ``ps_kind`` = ``OJV_ITEM_LOAD`` or ``OJV_ITEM_STORE``, ``ps_fof``, ``ps_ord``, ``ps_window`` for unordered indexed coalescing, ``ps_reg`` = ``VD``) and up to four pieces in walk order, each with its valid bit in ``ps_pvalid``, its line address (virtual address bits 63 to 6) in ``ps_line`` and its fields in ``ps_piece``. ``ps_last`` marks the pass's last beat, which may carry no piece. The engine sends ``ps_last`` only after every fill of the pass has been accepted by ``wb``. The coalescer turns a pass's beats into line items and sends exactly one item with ``lq_last`` per pass: its last line, or an end item when no line is left. Both stop at once for a killed entry or tag. After an ``abort`` from ``xlat`` the engine stops walking and sends a ``ps_last`` beat with no piece; the coalescer may drop the pass's open lines, because each of them holds only elements above the faulting one.
+Inside the AGU, the element engine (``ojv_agu_elem``) hands pieces to the coalescer (``ojv_agu_coal``) on a *piece stream*, one beat per cycle with ``ps_valid``/``ps_ready``. A beat carries the pass header (``ps_ent``, ``ps_tag``, ``ps_kind`` = ``OJV_ITEM_LOAD`` or ``OJV_ITEM_STORE``, ``ps_fof``, ``ps_ord``, ``ps_window`` for unordered indexed coalescing, ``ps_reg`` = ``VD``, ``ps_check`` for the check pass of a list store) and up to four pieces in walk order, each with its valid bit in ``ps_pvalid``, its line address (virtual address bits 63 to 6) in ``ps_line`` and its fields in ``ps_piece``. ``ps_last`` marks the pass's last beat, which may carry no piece. The engine sends ``ps_last`` only after every fill of the pass has been accepted by ``wb``. The coalescer turns a pass's beats into line items and sends exactly one item with ``lq_last`` per pass: its last line, or an end item when no line is left. Both stop at once for a killed entry or tag. After an ``abort`` from ``xlat`` the engine stops walking and sends a ``ps_last`` beat with no piece; the coalescer may drop the pass's open lines, because each of them holds only elements above the faulting one.
 
 The AGU top runs one pass at a time. A pass is taken by the contiguous engine or the element engine according to its op, and it is not started while the other engine still has items of an earlier pass to send, so the items of one pass stay consecutive on the line stream.
 
@@ -159,7 +159,7 @@ The coalescer (``ojv_agu_coal``) keeps a ring of eight line slots. A piece whose
 
 Open lines close lazily: at the first piece of the next window, when a new line needs the place of the oldest one, or at the end of the pass. This gives the same items as closing them at the end of the window. In an unordered window, a piece whose line already holds 8 pieces closes that line and every line opened before it, then opens a new line, so items still leave in the order their lines were opened. In a run, a full line simply closes. The newest line of a pass stays open until the ``ps_last`` beat has been placed and then takes ``lq_last``; a pass that placed no piece ends with an end item.
 
-A kill drops the killed slots, the held beats and the output item in the kill cycle, and a killed slot leaves the ring as a one-cycle bubble. The coalescer does not take ``abort``: the engine's empty ``ps_last`` beat closes the open lines, and ``xlat`` drops those whose elements all lie above the fault. ``busy`` is high while the coalescer holds a beat, a slot or an item. ``lq_pre``, ``lq_ppn``, ``lq_rel`` and ``lq_rot`` of list items are driven by the AGU top.
+A kill drops the killed slots, the held beats and the output item in the kill cycle, and a killed slot leaves the ring as a one-cycle bubble. The coalescer does not take ``abort``: the engine's empty ``ps_last`` beat closes the open lines, and ``xlat`` drops those whose elements all lie above the fault. ``busy`` is high while the coalescer holds a beat, a slot or an item. Each item carries its pass's ``ps_check`` as ``lq_check``, because the items of a check pass can still be in the ring when the next pass starts. ``lq_pre``, ``lq_ppn``, ``lq_rel`` and ``lq_rot`` of list items are driven by the AGU top.
 
 The fill generator (``ojv_agu_lfill``) takes the op record and the mask register of a load pass and sends the pass's agnostic fills in register order. It looks at one register per cycle and skips registers without an agnostic byte. A store, or a load with no agnostic policy in effect (``VTA`` clear, and ``VMA`` clear or the op unmasked), is taken without a cycle of work. ``busy`` stays high until the last fill has been taken, so the engine can hold back ``ps_last`` on it. A kill of the op's tag drops the op and its pending fill.
 

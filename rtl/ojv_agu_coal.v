@@ -29,6 +29,7 @@ module ojv_agu_coal #(
     input  wire                                    ps_fof,
     input  wire                                    ps_ord,
     input  wire                                    ps_window,
+    input  wire                                    ps_check,
     input  wire [                 `OJV_PREG_W-1:0] ps_reg,
     input  wire                                    ps_last,
     input  wire [                             3:0] ps_pvalid,
@@ -49,6 +50,7 @@ module ojv_agu_coal #(
     output wire [    `OJV_PREG_W-1:0] lq_reg,
     output wire                       lq_list,
     output wire                       lq_ord,
+    output wire                       lq_check,
     output wire [     `OJV_PCS_W-1:0] lq_pieces,
 
     // Items of a pass are still held
@@ -79,7 +81,8 @@ module ojv_agu_coal #(
   localparam H_FOF = H_STORE + 1;
   localparam H_ORD = H_FOF + 1;
   localparam H_WIN = H_ORD + 1;
-  localparam H_REG = H_WIN + 1;
+  localparam H_CHECK = H_WIN + 1;
+  localparam H_REG = H_CHECK + 1;
   localparam H_W = H_REG + PREG_W;
 
   localparam [PTR_W-1:0] SLOTS_ALL = NSLOT;
@@ -166,7 +169,7 @@ module ojv_agu_coal #(
 
   // Input side
   wire [H_W-1:0] ps_hdr = {
-    ps_reg, ps_window, ps_ord, ps_fof, ps_kind == `OJV_ITEM_STORE, ps_tag, ps_ent
+    ps_reg, ps_check, ps_window, ps_ord, ps_fof, ps_kind == `OJV_ITEM_STORE, ps_tag, ps_ent
   };
   wire in_fire = ps_valid & ps_ready;
   wire in_killed = hdr_killed(kill_valid, kill_ent, kill_mask, ps_hdr);
@@ -533,6 +536,7 @@ module ojv_agu_coal #(
   assign lq_reg = out_hdr_reg[H_REG+:PREG_W];
   assign lq_list = 1'b1;
   assign lq_ord = out_hdr_reg[H_ORD];
+  assign lq_check = out_hdr_reg[H_CHECK];
   assign lq_pieces = out_pcs_reg;
   assign busy = beat_valid_reg || skid_valid_reg || (used_count != {PTR_W{1'b0}}) || out_valid_reg;
 

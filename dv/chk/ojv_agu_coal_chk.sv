@@ -35,6 +35,7 @@ module ojv_agu_coal_chk #(
     input wire [    `OJV_PREG_W-1:0] lq_reg,
     input wire                       lq_list,
     input wire                       lq_ord,
+    input wire                       lq_check,
     input wire [     `OJV_PCS_W-1:0] lq_pieces,
 
     // Internal
@@ -108,7 +109,7 @@ module ojv_agu_coal_chk #(
   a_lq_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       lq_valid && !lq_ready && !lq_killed |=> lq_valid && $stable(
-      {lq_kind, lq_last, lq_ent, lq_tag, lq_fof, lq_va, lq_bmask, lq_elem, lq_reg, lq_list, lq_ord,
+      {lq_kind, lq_last, lq_ent, lq_tag, lq_fof, lq_va, lq_bmask, lq_elem, lq_reg, lq_list, lq_ord, lq_check,
        lq_pieces}
   ));
 
@@ -223,6 +224,7 @@ bind ojv_agu_coal ojv_agu_coal_chk #(
     .lq_reg      (lq_reg),
     .lq_list     (lq_list),
     .lq_ord      (lq_ord),
+    .lq_check    (lq_check),
     .lq_pieces   (lq_pieces),
     .used_count  (used_count),
     .open_count  (open_count),

@@ -19,6 +19,7 @@ typedef struct packed {
   logic [9:0]   elem;
   logic [6:0]   rg;
   logic         ord;
+  logic         check;
   logic [231:0] pieces;
 } coal_item_t;
 
@@ -41,6 +42,7 @@ class coal_pass;
   int vstart;
   bit vm;
   bit fof;
+  bit check;
   logic [511:0] mask;
   logic [63:0] base;
   logic [63:0] stride;
@@ -94,6 +96,7 @@ module tb_ojv_coal;
   logic                 ps_fof;
   logic                 ps_ord;
   logic                 ps_window;
+  logic                 ps_check;
   logic [          6:0] ps_reg;
   logic                 ps_last;
   logic [          3:0] ps_pvalid;
@@ -112,6 +115,7 @@ module tb_ojv_coal;
   wire  [          6:0] lq_reg;
   wire                  lq_list;
   wire                  lq_ord;
+  wire                  lq_check;
   wire  [        231:0] lq_pieces;
   wire                  coal_busy;
 
@@ -144,6 +148,7 @@ module tb_ojv_coal;
       .ps_fof    (ps_fof),
       .ps_ord    (ps_ord),
       .ps_window (ps_window),
+      .ps_check  (ps_check),
       .ps_reg    (ps_reg),
       .ps_last   (ps_last),
       .ps_pvalid (ps_pvalid),
@@ -162,6 +167,7 @@ module tb_ojv_coal;
       .lq_reg    (lq_reg),
       .lq_list   (lq_list),
       .lq_ord    (lq_ord),
+      .lq_check  (lq_check),
       .lq_pieces (lq_pieces),
       .busy      (coal_busy)
   );
@@ -336,6 +342,7 @@ module tb_ojv_coal;
     it.va = {line, 6'd0};
     it.rg = p.vd;
     it.ord = (p.mop == `OJV_MOP_IDXO);
+    it.check = p.check;
     it.elem = pcs[0][`OJV_PC_ELEM];
     for (int k = 0; k < pcs.size(); k++) begin
       int off;
@@ -402,6 +409,7 @@ module tb_ojv_coal;
       it.tag = p.tag;
       it.fof = p.fof;
       it.rg = p.vd;
+      it.check = p.check;
       p.items.push_back(it);
     end
     p.items[p.items.size()-1].last = 1'b1;
@@ -416,6 +424,7 @@ module tb_ojv_coal;
     p = new;
     p.idx = idx;
     p.store = chance(40);
+    p.check = p.store && chance(50);
     p.fof = 1'b0;
     p.ent = 3'(idx);
     p.tag = 6'(idx);
@@ -459,6 +468,32 @@ module tb_ojv_coal;
     make_beats(p, chance(30));
     coalesce(p);
     return p;
+  endfunction
+
+  // A perform pass cut at its trap element must give a prefix of the check
+  // pass's lines, in the same order, for the page list to line up
+  function automatic int prefix_cut(coal_pass p);
+    coal_pass q;
+    int limit;
+    bit ok;
+    q = new;
+    q.idx = p.idx;
+    q.store = p.store;
+    q.mop = p.mop;
+    q.ent = p.ent;
+    q.tag = p.tag;
+    q.vd = p.vd;
+    limit = p.vstart + $urandom % (p.evl - p.vstart + 1);
+    foreach (p.pieces[n]) begin
+      if (int'(p.pieces[n].pc[`OJV_PC_ELEM]) < limit) q.pieces.push_back(p.pieces[n]);
+    end
+    coalesce(q);
+    ok = 1'b1;
+    if (q.pieces.size() > 0) begin
+      if (q.items.size() > p.items.size()) ok = 1'b0;
+      foreach (q.items[n]) if (n < p.items.size() && q.items[n].va != p.items[n].va) ok = 1'b0;
+    end
+    return ok ? -1 : limit;
   endfunction
 
   // vluxei64 whose every 8 elements fall in two lines
@@ -554,6 +589,7 @@ module tb_ojv_coal;
       got.elem   = lq_elem;
       got.rg     = lq_reg;
       got.ord    = lq_ord;
+      got.check  = lq_check;
       got.pieces = lq_pieces;
 
       // Item out
@@ -693,6 +729,13 @@ module tb_ojv_coal;
       if (cur == null && running && made < phase_ops) begin
         if (mode == MODE_PAIRS) cur = pairs_pass(made, (made % 2) ? 3 : 0);
         else cur = new_pass(made);
+        if (cur.store) begin
+          int cut;
+          cut = prefix_cut(cur);
+          if (cut >= 0)
+            fail($sformatf("pass %0d: lines cut at element %0d are not a prefix", cur.idx, cut));
+          else passed++;
+        end
         cur.kill_beat  = -1;
         cur.kill_delay = -1;
         if (chance(kill_pct)) begin
@@ -719,6 +762,7 @@ module tb_ojv_coal;
         ps_fof    <= cur.fof;
         ps_ord    <= (cur.mop == `OJV_MOP_IDXO);
         ps_window <= (cur.mop == `OJV_MOP_IDXU);
+        ps_check  <= cur.check;
         ps_reg    <= cur.vd;
         ps_last   <= bt.last;
         ps_pvalid <= bt.pvalid;
@@ -889,8 +933,14 @@ module tb_ojv_coal;
 
   task automatic run_phase(string name, int m, int ops, int gap, int ready, int kills);
     int f0;
+    int k0;
+    int i0;
+    int e0;
     int timeout;
     f0 = failed;
+    k0 = passes_killed;
+    i0 = items_seen;
+    e0 = end_items;
     mode = m;
     phase_ops = ops;
     gap_pct = gap;
@@ -916,7 +966,7 @@ module tb_ojv_coal;
     foreach (live[n]) fail($sformatf("%s: pass %0d never finished", name, live[n].idx));
     live.delete();
     $display("%-10s %0d passes, %0d killed, %0d items, %0d end items, %0d failures", name, ops,
-             passes_killed, items_seen, end_items, failed - f0);
+             passes_killed - k0, items_seen - i0, end_items - e0, failed - f0);
   endtask
 
   initial begin
@@ -950,6 +1000,7 @@ module tb_ojv_coal;
     ps_fof = 1'b0;
     ps_ord = 1'b0;
     ps_window = 1'b0;
+    ps_check = 1'b0;
     ps_reg = '0;
     ps_last = 1'b0;
     ps_pvalid = '0;
