@@ -188,56 +188,56 @@ The table below gives the result of every row with all eight units listed. It co
      - assertion ``a_valid_in_reset``
    * - M17
      - rtrk
-     - ``ojv_rtrk.v:201``
+     - ``ojv_rtrk.v:214``
      - control
      - ``unit:rtrk``
      - killed
      - cycle watchdog
    * - M18
      - rtrk
-     - ``ojv_rtrk.v:162``
+     - ``ojv_rtrk.v:175``
      - control
      - ``unit:rtrk``
      - killed
      - testbench compare
    * - M19
      - rtrk
-     - ``ojv_rtrk.v:260``
+     - ``ojv_rtrk.v:279``
      - data
      - ``unit:rtrk``
      - killed
      - testbench compare
    * - M20
      - rtrk
-     - ``ojv_rtrk.v:200``
+     - ``ojv_rtrk.v:213``
      - data
      - ``unit:rtrk``
      - killed
      - cycle watchdog
    * - M21
      - wb
-     - ``ojv_wb.v:573``
+     - ``ojv_wb.v:657``
      - control
      - ``top:random 1``
      - killed
      - assertion ``a_pend_ended``
    * - M22
      - wb
-     - ``ojv_wb.v:617``
+     - ``ojv_wb.v:701``
      - control
      - ``top:kill_meets_completion 1``
      - killed
      - testbench check (older load never completes)
    * - M23
      - wb
-     - ``ojv_wb.v:579``
+     - ``ojv_wb.v:663``
      - data
      - ``top:random 1``
      - killed
      - assertion ``a_queued_count``
    * - M24
      - wb
-     - ``ojv_wb.v:572``
+     - ``ojv_wb.v:656``
      - data
      - ``top:random 1``
      - killed

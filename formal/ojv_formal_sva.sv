@@ -52,7 +52,9 @@ module ojv_formal_sva #(
     input wire                        w_valid,
     input wire                        fill_go,
     input wire [      `OJV_TAG_W-1:0] w_tag,
-    input wire [          VLEN/8-1:0] w_be
+    input wire [          VLEN/8-1:0] w_be,
+    input wire                        s2_list,
+    input wire                        list_step
 );
 
   localparam NTAGS = `OJV_NUM_TAGS;
@@ -74,12 +76,13 @@ module ojv_formal_sva #(
   logic [CNT_W-1:0] due[NTAGS];
   logic [WAIT_W-1:0] waited[NTAGS];
 
-  // Line bytes consumed by wb and not yet written, per tag
+  // Contiguous line bytes consumed by wb and not yet written, per tag. List
+  // lines are placed piece by piece and are not counted here.
   logic [BYTE_W-1:0] owed[NTAGS];
   wire [BYTE_W-1:0] bytes_in = BYTE_W'($countones(s2_hi_be) + $countones(s2_lo_be));
   wire [BYTE_W-1:0] bytes_out = BYTE_W'($countones(w_be));
-  wire line_in = line_used && !s2_err;
-  wire line_out = w_valid && !fill_go;
+  wire line_in = line_used && !s2_err && !s2_list;
+  wire line_out = w_valid && !fill_go && !list_step;
 
   // Lines in the rtrk input buffer with their generation, in order
   logic [1:0] buf_gen;
@@ -257,5 +260,7 @@ bind ojv_lsu ojv_formal_sva #(
     .w_valid       (u_wb.w_valid),
     .fill_go       (u_wb.fill_go),
     .w_tag         (u_wb.w_tag),
-    .w_be          (u_wb.w_be)
+    .w_be          (u_wb.w_be),
+    .s2_list       (u_wb.s2_list_reg),
+    .list_step     (u_wb.list_step)
 );

@@ -2,11 +2,11 @@
 //
 // Every input is free apart from the environment assumptions below. The
 // harness tags each line through its address (bits 1:0 tag, bit 2 pass
-// generation, bit 3 watched line) and marks the data of one watched line and
-// the register of one watched fill, so the assertions can follow them to the
-// VRF port without looking inside the design. Define CHECK_LIFE, CHECK_KILL,
-// CHECK_CPL, CHECK_BYTES or CHECK_PROGRESS to select the assertions of one
-// proof.
+// generation, bit 3 watched line, bit 4 ordered) and marks the data of one
+// watched line and the register of one watched fill, so the assertions can
+// follow them to the VRF port without looking inside the design. Fills carry
+// all ones and no restore runs. Define CHECK_LIFE, CHECK_KILL, CHECK_CPL,
+// CHECK_BYTES or CHECK_PROGRESS to select the assertions of one proof.
 `include "ojv_defs.vh"
 
 module ojv_rtrk_wb_formal #(
@@ -30,6 +30,9 @@ module ojv_rtrk_wb_formal #(
     input wire [               1:0] ld_elem_low,
     input wire [               3:0] ld_reg_low,
     input wire [$clog2(VLEN/8)-1:0] ld_rot,
+    input wire                      ld_list,
+    input wire                      ld_ord,
+    input wire [    `OJV_PCS_W-1:0] ld_pieces,
 
     input wire                m_axi_arready,
     input wire                m_axi_rvalid,
@@ -68,6 +71,7 @@ module ojv_rtrk_wb_formal #(
   localparam [7:0] MARK = 8'h5A;
   localparam GEN_BIT = T_W;
   localparam WATCH_BIT = T_W + 1;
+  localparam ORD_BIT = T_W + 2;
   localparam FILL_WATCH_BIT = PREG_W - 1;
   localparam USED_W = 16;
 
@@ -116,13 +120,23 @@ module ojv_rtrk_wb_formal #(
   wire                    cpl_vl_valid;
   wire [ `OJV_ELEM_W-1:0] cpl_vl;
   wire                    wb_idle;
+  wire                    rb_rd_list;
+  wire [  `OJV_PCS_W-1:0] rb_rd_pieces;
+  wire                    rs_req_valid;
+  wire [       TAG_W-1:0] rs_req_tag;
+  wire [ `OJV_ELEM_W-1:0] rs_req_elem;
+  wire [      PREG_W-1:0] rs_req_vd;
+  wire [      PREG_W-1:0] rs_req_vdold;
+  wire [             1:0] rs_req_eew;
+  wire [             1:0] rs_req_demul;
+  wire [             3:0] rs_req_nregs;
 
   // Element numbers only order errors, so two bits of them are enough
   wire [ `OJV_ELEM_W-1:0] ld_elem = {{(`OJV_ELEM_W - 2) {1'b0}}, ld_elem_low};
   wire [ `OJV_ELEM_W-1:0] wbe_end_elem = {{(`OJV_ELEM_W - 2) {1'b0}}, wbe_end_elem_low};
 
-  // Line address: tag, pass generation, watched flag
-  wire [      LINE_W-1:0] ld_line = {{(LINE_W - T_W - 2) {1'b0}}, ld_watch, ld_gen, ld_tag};
+  // Line address: tag, pass generation, watched flag, ordered flag
+  wire [      LINE_W-1:0] ld_line = {{(LINE_W - T_W - 3) {1'b0}}, ld_ord, ld_watch, ld_gen, ld_tag};
   wire [      PREG_W-1:0] ld_reg = {3'b000, ld_reg_low};
   wire [      PREG_W-1:0] fl_reg = {fl_watch, fl_reg_low};
 
@@ -150,6 +164,9 @@ module ojv_rtrk_wb_formal #(
       .ld_elem       (ld_elem),
       .ld_reg        (ld_reg),
       .ld_rot        (ld_rot),
+      .ld_list       (ld_list),
+      .ld_ord        (ld_ord),
+      .ld_pieces     (ld_pieces),
       .m_axi_arvalid (m_axi_arvalid),
       .m_axi_arready (m_axi_arready),
       .m_axi_arid    (m_axi_arid),
@@ -175,6 +192,8 @@ module ojv_rtrk_wb_formal #(
       .rb_rd_elem    (rb_rd_elem),
       .rb_rd_reg     (rb_rd_reg),
       .rb_rd_rot     (rb_rd_rot),
+      .rb_rd_list    (rb_rd_list),
+      .rb_rd_pieces  (rb_rd_pieces),
       .rid_discard   (rid_discard),
       .rid_free_valid(rid_free_valid),
       .rid_free_id   (rid_free_id),
@@ -202,6 +221,8 @@ module ojv_rtrk_wb_formal #(
       .rb_rd_elem     (rb_rd_elem),
       .rb_rd_reg      (rb_rd_reg),
       .rb_rd_rot      (rb_rd_rot),
+      .rb_rd_list     (rb_rd_list),
+      .rb_rd_pieces   (rb_rd_pieces),
       .rid_discard    (rid_discard),
       .rid_free_valid (rid_free_valid),
       .rid_free_id    (rid_free_id),
@@ -210,6 +231,24 @@ module ojv_rtrk_wb_formal #(
       .fl_tag         (fl_tag),
       .fl_reg         (fl_reg),
       .fl_bmask       (fl_bmask),
+      .fl_restore     (1'b0),
+      .fl_data        ({VLEN{1'b1}}),
+      .ri_valid       (1'b0),
+      .ri_tag         ({TAG_W{1'b0}}),
+      .ri_vd          ({PREG_W{1'b0}}),
+      .ri_vdold       ({PREG_W{1'b0}}),
+      .ri_eew         (2'd0),
+      .ri_demul       (2'd0),
+      .ri_nregs       (4'd0),
+      .rs_req_valid   (rs_req_valid),
+      .rs_req_ready   (1'b0),
+      .rs_req_tag     (rs_req_tag),
+      .rs_req_elem    (rs_req_elem),
+      .rs_req_vd      (rs_req_vd),
+      .rs_req_vdold   (rs_req_vdold),
+      .rs_req_eew     (rs_req_eew),
+      .rs_req_demul   (rs_req_demul),
+      .rs_req_nregs   (rs_req_nregs),
       .wbe_issue_valid(wbe_issue_valid),
       .wbe_issue_tag  (wbe_issue_tag),
       .wbe_end_valid  (wbe_end_valid),
@@ -247,6 +286,7 @@ module ojv_rtrk_wb_formal #(
   wire    [    T_W-1:0] ar_t = m_axi_araddr[OFF_W+:T_W];
   wire                  ar_gen = m_axi_araddr[OFF_W+GEN_BIT];
   wire                  ar_watch = m_axi_araddr[OFF_W+WATCH_BIT];
+  wire                  ar_ord = m_axi_araddr[OFF_W+ORD_BIT];
   wire                  ld_killed = kill_valid && kill_mask[ld_tag];
   wire                  fl_killed = kill_valid && kill_mask[fl_tag];
 
@@ -281,6 +321,7 @@ module ojv_rtrk_wb_formal #(
   reg  [NUM_RIDS-1:0] id_out_reg;
   reg  [NUM_RIDS-1:0] id_got_reg;
   reg  [NUM_RIDS-1:0] id_dead_reg;
+  reg  [NUM_RIDS-1:0] id_ord_reg;
   reg  [     T_W-1:0] id_tag_reg                                               [0:NUM_RIDS-1];
   reg  [ TIMER_W-1:0] id_timer_reg                                             [0:NUM_RIDS-1];
   reg  [     RID_W:0] alloc_cnt_reg;
@@ -338,6 +379,7 @@ module ojv_rtrk_wb_formal #(
       id_out_reg     <= {NUM_RIDS{1'b0}};
       id_got_reg     <= {NUM_RIDS{1'b0}};
       id_dead_reg    <= {NUM_RIDS{1'b0}};
+      id_ord_reg     <= {NUM_RIDS{1'b0}};
       alloc_cnt_reg  <= {(RID_W + 1) {1'b0}};
       ar_hold_reg    <= 1'b0;
       wl_picked_reg  <= 1'b0;
@@ -378,6 +420,7 @@ module ojv_rtrk_wb_formal #(
           id_alloc_reg[i] <= 1'b1;
           id_tag_reg[i]   <= ar_t;
           id_dead_reg[i]  <= (ar_gen != gen_reg[ar_t]) || (kill_valid && kill_mask[ar_t]);
+          id_ord_reg[i]   <= ar_ord;
         end
         if (ar_fire && ar_idx == i) begin
           id_out_reg[i]   <= 1'b1;
@@ -386,6 +429,7 @@ module ojv_rtrk_wb_formal #(
         if (beat && r_idx == i) begin
           id_out_reg[i] <= 1'b0;
           id_got_reg[i] <= 1'b1;
+          id_ord_reg[i] <= 1'b0;
         end
         if (rid_free_valid && rid_free_id == i) begin
           id_alloc_reg[i] <= 1'b0;
@@ -472,7 +516,9 @@ module ojv_rtrk_wb_formal #(
         assume (ld_bmask != {VLENB{1'b0}});
         assume (ld_reg_low != 4'd0);
 `ifdef CHECK_BYTES
-        // Lines of one pass share their rotation and never share a register
+        // Contiguous lines only. Lines of one pass share their rotation and
+        // never share a register.
+        assume (!ld_list);
         assume (!used_reg[ld_t][ld_reg[3:0]]);
         assume (!rot_set_reg[ld_t] || ld_rot == rot_reg[ld_t]);
 `endif
@@ -484,9 +530,10 @@ module ojv_rtrk_wb_formal #(
         assume (!end_reg[end_t]);
       end
 
-      // Fills come before the pass end, one watched fill
+      // Fills come before the pass end and have a byte, one watched fill
       if (fl_valid) begin
         assume (!end_reg[fl_t]);
+        assume (fl_bmask != {VLENB{1'b0}});
         if (fl_reg[FILL_WATCH_BIT]) assume (!wf_picked_reg);
       end
 
@@ -502,6 +549,7 @@ module ojv_rtrk_wb_formal #(
       // back within BEAT_LIMIT cycles
       assume (!kill_valid);
       assume (!fl_valid);
+      assume (!ld_valid || (!ld_list && !ld_ord));
       assume (m_axi_arready);
       assume (cpl_ready);
       for (k = 0; k < NUM_RIDS; k = k + 1) begin
@@ -517,16 +565,17 @@ module ojv_rtrk_wb_formal #(
 
   // Load line handshake: held until taken unless its tag is killed
   reg ld_hold_reg = 1'b0;
-  reg [TAG_W+LINE_W+VLENB+`OJV_ELEM_W+PREG_W+OFF_W-1:0] ld_prev_reg;
+  reg [TAG_W+LINE_W+VLENB+`OJV_ELEM_W+PREG_W+OFF_W+1+`OJV_PCS_W-1:0] ld_prev_reg;
   reg [TAG_W-1:0] ld_prev_tag_reg;
   always @(posedge clk) begin
     ld_hold_reg     <= rst_n && ld_valid && !ld_ready && !ld_killed;
-    ld_prev_reg     <= {ld_tag, ld_line, ld_bmask, ld_elem, ld_reg, ld_rot};
+    ld_prev_reg     <= {ld_tag, ld_line, ld_bmask, ld_elem, ld_reg, ld_rot, ld_list, ld_pieces};
     ld_prev_tag_reg <= ld_tag;
   end
   always @* begin
     if (rst_n && ld_hold_reg && !(kill_valid && kill_mask[ld_prev_tag_reg])) begin
-      assume (ld_valid && {ld_tag, ld_line, ld_bmask, ld_elem, ld_reg, ld_rot} == ld_prev_reg);
+      assume (ld_valid && {ld_tag, ld_line, ld_bmask, ld_elem, ld_reg, ld_rot, ld_list, ld_pieces} ==
+              ld_prev_reg);
     end
   end
 
@@ -539,6 +588,11 @@ module ojv_rtrk_wb_formal #(
         assert (m_axi_arid < NUM_RIDS);
         assert (!id_alloc_reg[ar_idx]);
         assert (ar_gen == gen_reg[ar_t]);
+      end
+
+      // An ordered AR only when every earlier ordered read has had its beat
+      if (ar_new && ar_ord) begin
+        assert (id_ord_reg == {NUM_RIDS{1'b0}});
       end
       if (ar_hold_reg) begin
         assert (m_axi_arvalid);

@@ -12,6 +12,8 @@ rtl/ojv_xlat_pcache.v
 rtl/ojv_xlat_miss.v
 rtl/ojv_xlat.v
 rtl/ojv_rtrk.v
+rtl/ojv_wb_list.v
+rtl/ojv_wb_rest.v
 rtl/ojv_wb.v
 rtl/ojv_st_cap.v
 rtl/ojv_st_asm.v

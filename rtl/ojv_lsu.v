@@ -249,6 +249,26 @@ module ojv_lsu #(
   wire [     `OJV_TAG_W-1:0] fl_tag;
   wire [    `OJV_PREG_W-1:0] fl_reg;
   wire [          VLENB-1:0] fl_bmask;
+  wire                       fl_restore;
+  wire [           VLEN-1:0] fl_data;
+
+  // agu and wb: destination restore of indexed loads
+  wire                       ri_valid;
+  wire [     `OJV_TAG_W-1:0] ri_tag;
+  wire [    `OJV_PREG_W-1:0] ri_vd;
+  wire [    `OJV_PREG_W-1:0] ri_vdold;
+  wire [                1:0] ri_eew;
+  wire [                1:0] ri_demul;
+  wire [                3:0] ri_nregs;
+  wire                       rs_req_valid;
+  wire                       rs_req_ready;
+  wire [     `OJV_TAG_W-1:0] rs_req_tag;
+  wire [    `OJV_ELEM_W-1:0] rs_req_elem;
+  wire [    `OJV_PREG_W-1:0] rs_req_vd;
+  wire [    `OJV_PREG_W-1:0] rs_req_vdold;
+  wire [                1:0] rs_req_eew;
+  wire [                1:0] rs_req_demul;
+  wire [                3:0] rs_req_nregs;
 
   // xlat to rtrk: load lines
   wire                       ld_valid;
@@ -299,6 +319,8 @@ module ojv_lsu #(
   wire [    `OJV_ELEM_W-1:0] rb_rd_elem;
   wire [    `OJV_PREG_W-1:0] rb_rd_reg;
   wire [          ROT_W-1:0] rb_rd_rot;
+  wire                       rb_rd_list;
+  wire [     `OJV_PCS_W-1:0] rb_rd_pieces;
   wire [       NUM_RIDS-1:0] rid_discard;
   wire                       rid_free_valid;
   wire [          RID_W-1:0] rid_free_id;
@@ -319,13 +341,30 @@ module ojv_lsu #(
   wire                       st_idle;
   wire                       fence_fire;
 
-  // List lines: the contiguous engine sends none, and rtrk and st take no
-  // piece list yet
+  // List lines: the contiguous engine sends none, and st takes no piece list
+  // yet
   assign lq_list = 1'b0;
   assign lq_ord = 1'b0;
   assign lq_pieces = {`OJV_PCS_W{1'b0}};
   /* verilator lint_off UNUSEDSIGNAL */
-  wire list_unused = ld_list | ld_ord | (|ld_pieces) | sl_list | sl_ord | (|sl_pieces);
+  wire list_unused = sl_list | sl_ord | (|sl_pieces);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Fills are all agnostic and no indexed load runs until the element engine
+  // drives these
+  assign fl_restore = 1'b0;
+  assign fl_data = {VLEN{1'b1}};
+  assign ri_valid = 1'b0;
+  assign ri_tag = {`OJV_TAG_W{1'b0}};
+  assign ri_vd = {`OJV_PREG_W{1'b0}};
+  assign ri_vdold = {`OJV_PREG_W{1'b0}};
+  assign ri_eew = 2'd0;
+  assign ri_demul = 2'd0;
+  assign ri_nregs = 4'd0;
+  assign rs_req_ready = 1'b0;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire restore_unused = rs_req_valid | (|rs_req_tag) | (|rs_req_elem) | (|rs_req_vd) |
+      (|rs_req_vdold) | (|rs_req_eew) | (|rs_req_demul) | (|rs_req_nregs);
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign s_fence_ready = rst_n & disp_idle & ord_idle & xlat_idle & rtrk_idle & wb_idle & st_idle;
@@ -589,6 +628,9 @@ module ojv_lsu #(
       .ld_elem       (ld_elem),
       .ld_reg        (ld_reg),
       .ld_rot        (ld_rot),
+      .ld_list       (ld_list),
+      .ld_ord        (ld_ord),
+      .ld_pieces     (ld_pieces),
       .m_axi_arvalid (m_axi_arvalid),
       .m_axi_arready (m_axi_arready),
       .m_axi_arid    (m_axi_arid),
@@ -614,6 +656,8 @@ module ojv_lsu #(
       .rb_rd_elem    (rb_rd_elem),
       .rb_rd_reg     (rb_rd_reg),
       .rb_rd_rot     (rb_rd_rot),
+      .rb_rd_list    (rb_rd_list),
+      .rb_rd_pieces  (rb_rd_pieces),
       .rid_discard   (rid_discard),
       .rid_free_valid(rid_free_valid),
       .rid_free_id   (rid_free_id),
@@ -641,6 +685,8 @@ module ojv_lsu #(
       .rb_rd_elem     (rb_rd_elem),
       .rb_rd_reg      (rb_rd_reg),
       .rb_rd_rot      (rb_rd_rot),
+      .rb_rd_list     (rb_rd_list),
+      .rb_rd_pieces   (rb_rd_pieces),
       .rid_discard    (rid_discard),
       .rid_free_valid (rid_free_valid),
       .rid_free_id    (rid_free_id),
@@ -649,6 +695,24 @@ module ojv_lsu #(
       .fl_tag         (fl_tag),
       .fl_reg         (fl_reg),
       .fl_bmask       (fl_bmask),
+      .fl_restore     (fl_restore),
+      .fl_data        (fl_data),
+      .ri_valid       (ri_valid),
+      .ri_tag         (ri_tag),
+      .ri_vd          (ri_vd),
+      .ri_vdold       (ri_vdold),
+      .ri_eew         (ri_eew),
+      .ri_demul       (ri_demul),
+      .ri_nregs       (ri_nregs),
+      .rs_req_valid   (rs_req_valid),
+      .rs_req_ready   (rs_req_ready),
+      .rs_req_tag     (rs_req_tag),
+      .rs_req_elem    (rs_req_elem),
+      .rs_req_vd      (rs_req_vd),
+      .rs_req_vdold   (rs_req_vdold),
+      .rs_req_eew     (rs_req_eew),
+      .rs_req_demul   (rs_req_demul),
+      .rs_req_nregs   (rs_req_nregs),
       .wbe_issue_valid(wbe_issue_valid),
       .wbe_issue_tag  (wbe_issue_tag),
       .wbe_end_valid  (wbe_end_valid),

@@ -5,7 +5,8 @@
 // written into the reassembly slot of its ID and the ID is queued for wb in
 // arrival order; the ID returns to the free list only when wb gives it back.
 // Per-ID tag and discard flops let one kill cycle mark every read of the
-// killed tags, including an AR that still waits for ARREADY.
+// killed tags, including an AR that still waits for ARREADY. The AR of an
+// ordered line waits until no earlier ordered read is still out.
 `include "ojv_defs.vh"
 
 module ojv_rtrk #(
@@ -28,6 +29,9 @@ module ojv_rtrk #(
     input  wire [        `OJV_ELEM_W-1:0] ld_elem,
     input  wire [        `OJV_PREG_W-1:0] ld_reg,
     input  wire [     $clog2(VLEN/8)-1:0] ld_rot,
+    input  wire                           ld_list,
+    input  wire                           ld_ord,
+    input  wire [         `OJV_PCS_W-1:0] ld_pieces,
 
     output wire                m_axi_arvalid,
     input  wire                m_axi_arready,
@@ -56,6 +60,8 @@ module ojv_rtrk #(
     output wire [     `OJV_ELEM_W-1:0] rb_rd_elem,
     output wire [     `OJV_PREG_W-1:0] rb_rd_reg,
     output wire [  $clog2(VLEN/8)-1:0] rb_rd_rot,
+    output wire                        rb_rd_list,
+    output wire [      `OJV_PCS_W-1:0] rb_rd_pieces,
 
     output wire [        NUM_RIDS-1:0] rid_discard,
     input  wire                        rid_free_valid,
@@ -77,8 +83,9 @@ module ojv_rtrk #(
   localparam TAG_W = `OJV_TAG_W;
   localparam ELEM_W = `OJV_ELEM_W;
   localparam PREG_W = `OJV_PREG_W;
-  localparam DESC_W = VLENB + ELEM_W + PREG_W + OFF_W;
-  localparam IN_W = TAG_W + LINE_W + DESC_W;
+  localparam PCS_W = `OJV_PCS_W;
+  localparam DESC_W = 1 + PCS_W + VLENB + ELEM_W + PREG_W + OFF_W;
+  localparam IN_W = TAG_W + LINE_W + 1 + DESC_W;
   localparam RBQ_W = RID_W + 2;
   localparam [FRESH_W-1:0] FRESH_END = NUM_RIDS[FRESH_W-1:0];
   localparam [1:0] BURST_INCR = 2'b01;
@@ -104,6 +111,8 @@ module ojv_rtrk #(
   reg     [NUM_RIDS-1:0] alloc_next;
   reg     [NUM_RIDS-1:0] discard_reg;
   reg     [NUM_RIDS-1:0] discard_next;
+  reg     [NUM_RIDS-1:0] ord_out_reg;
+  reg     [NUM_RIDS-1:0] ord_out_next;
   reg     [   TAG_W-1:0] tag_reg          [0:NUM_RIDS-1];
   reg     [   TAG_W-1:0] tag_next         [0:NUM_RIDS-1];
 
@@ -121,6 +130,7 @@ module ojv_rtrk #(
 
   wire    [   TAG_W-1:0] in0_tag;
   wire    [  LINE_W-1:0] in0_line;
+  wire                   in0_ord;
   wire    [  DESC_W-1:0] in0_desc;
   wire    [   TAG_W-1:0] in1_tag;
   wire                   in0_killed;
@@ -138,6 +148,8 @@ module ojv_rtrk #(
   wire                   id_avail;
   wire    [   RID_W-1:0] alloc_id;
   wire                   ar_open;
+  wire                   ord_busy;
+  wire                   ord_wait;
   wire                   alloc_go;
 
   wire                   beat;
@@ -152,7 +164,8 @@ module ojv_rtrk #(
   integer                i;
 
   assign in0_tag = in0_reg[IN_W-1-:TAG_W];
-  assign in0_line = in0_reg[DESC_W+:LINE_W];
+  assign in0_line = in0_reg[DESC_W+1+:LINE_W];
+  assign in0_ord = in0_reg[DESC_W];
   assign in0_desc = in0_reg[DESC_W-1:0];
   assign in1_tag = in1_reg[IN_W-1-:TAG_W];
 
@@ -186,12 +199,12 @@ module ojv_rtrk #(
     if (ld_fire && !arrive_killed) begin
       if (!in_valid_next[0]) begin
         in_valid_next[0] = 1'b1;
-        in_drop_next[0]  = 1'b0;
-        in0_next         = {ld_tag, ld_line, ld_bmask, ld_elem, ld_reg, ld_rot};
+        in_drop_next[0] = 1'b0;
+        in0_next = {ld_tag, ld_line, ld_ord, ld_list, ld_pieces, ld_bmask, ld_elem, ld_reg, ld_rot};
       end else begin
         in_valid_next[1] = 1'b1;
-        in_drop_next[1]  = 1'b0;
-        in1_next         = {ld_tag, ld_line, ld_bmask, ld_elem, ld_reg, ld_rot};
+        in_drop_next[1] = 1'b0;
+        in1_next = {ld_tag, ld_line, ld_ord, ld_list, ld_pieces, ld_bmask, ld_elem, ld_reg, ld_rot};
       end
     end
   end
@@ -201,7 +214,12 @@ module ojv_rtrk #(
   assign id_avail = fresh_left || free_valid;
   assign alloc_id = fresh_left ? fresh_reg[RID_W-1:0] : free_id;
   assign ar_open = !ar_valid_reg || m_axi_arready;
-  assign alloc_go = in_valid_reg[0] && !in0_dead && id_avail && ar_open;
+  assign alloc_go = in_valid_reg[0] && !in0_dead && id_avail && ar_open && !ord_wait;
+
+  // Ordered reads: one out at a time. A killed ordered read still holds the
+  // next one back until its beat, because its ID is still out.
+  assign ord_busy = |ord_out_reg;
+  assign ord_wait = in0_ord && ord_busy;
   assign free_pop = alloc_go && !fresh_left;
 
   always @* begin
@@ -246,10 +264,11 @@ module ojv_rtrk #(
   assign m_axi_arsize = BEAT_SIZE;
   assign m_axi_arburst = BURST_INCR;
 
-  // Per-ID tag, allocated and discard bits
+  // Per-ID tag, allocated, discard and ordered bits
   always @* begin
     alloc_next   = alloc_reg;
     discard_next = discard_reg;
+    ord_out_next = ord_out_reg;
     for (i = 0; i < NUM_RIDS; i = i + 1) begin
       tag_next[i] = tag_reg[i];
       if (alloc_reg[i] && kill_valid && kill_mask[tag_reg[i]]) begin
@@ -258,7 +277,11 @@ module ojv_rtrk #(
       if (alloc_go && (alloc_id == i[RID_W-1:0])) begin
         alloc_next[i]   = 1'b1;
         discard_next[i] = 1'b0;
+        ord_out_next[i] = in0_ord;
         tag_next[i]     = in0_tag;
+      end
+      if (beat_ok && (beat_id == i[RID_W-1:0])) begin
+        ord_out_next[i] = 1'b0;
       end
       if (rid_free_valid && (rid_free_id == i[RID_W-1:0])) begin
         alloc_next[i]   = 1'b0;
@@ -283,7 +306,7 @@ module ojv_rtrk #(
       .rd_data(desc_rd)
   );
 
-  assign {rb_rd_bmask, rb_rd_elem, rb_rd_reg, rb_rd_rot} = desc_rd;
+  assign {rb_rd_list, rb_rd_pieces, rb_rd_bmask, rb_rd_elem, rb_rd_reg, rb_rd_rot} = desc_rd;
 
   always @* begin
     rd_tag_next = rd_tag_reg;
@@ -350,6 +373,7 @@ module ojv_rtrk #(
       fresh_reg    <= {FRESH_W{1'b0}};
       alloc_reg    <= {NUM_RIDS{1'b0}};
       discard_reg  <= {NUM_RIDS{1'b0}};
+      ord_out_reg  <= {NUM_RIDS{1'b0}};
       ar_valid_reg <= 1'b0;
       rd_tag_reg   <= {TAG_W{1'b0}};
     end else begin
@@ -358,6 +382,7 @@ module ojv_rtrk #(
       fresh_reg    <= fresh_next;
       alloc_reg    <= alloc_next;
       discard_reg  <= discard_next;
+      ord_out_reg  <= ord_out_next;
       ar_valid_reg <= ar_valid_next;
       rd_tag_reg   <= rd_tag_next;
     end

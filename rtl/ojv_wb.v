@@ -3,9 +3,11 @@
 // We pop read IDs in arrival order, read the slot and descriptor, rotate the
 // line into register byte order and write it with byte enables. The part of a
 // misaligned line that belongs to its own register waits in a carry register
-// so the next line of the same op can complete that register in one write.
-// Per-tag counters track lines and pass end; a tag is queued for completion
-// on the event that makes it ready, never found by a search over all tags.
+// so the next line of the same op can complete that register in one write;
+// element-list lines are placed piece by piece instead (ojv_wb_list). Per-tag
+// counters track lines and pass end; a tag is queued for completion on the
+// event that makes it ready, never found by a search over all tags, and a
+// trapping indexed load has its destination restored first (ojv_wb_rest).
 `include "ojv_defs.vh"
 
 module ojv_wb #(
@@ -31,6 +33,8 @@ module ojv_wb #(
     input  wire [     `OJV_ELEM_W-1:0] rb_rd_elem,
     input  wire [     `OJV_PREG_W-1:0] rb_rd_reg,
     input  wire [  $clog2(VLEN/8)-1:0] rb_rd_rot,
+    input  wire                        rb_rd_list,
+    input  wire [      `OJV_PCS_W-1:0] rb_rd_pieces,
 
     input  wire [        NUM_RIDS-1:0] rid_discard,
     output wire                        rid_free_valid,
@@ -41,6 +45,26 @@ module ojv_wb #(
     input  wire [ `OJV_TAG_W-1:0] fl_tag,
     input  wire [`OJV_PREG_W-1:0] fl_reg,
     input  wire [     VLEN/8-1:0] fl_bmask,
+    input  wire                   fl_restore,
+    input  wire [       VLEN-1:0] fl_data,
+
+    input wire                   ri_valid,
+    input wire [ `OJV_TAG_W-1:0] ri_tag,
+    input wire [`OJV_PREG_W-1:0] ri_vd,
+    input wire [`OJV_PREG_W-1:0] ri_vdold,
+    input wire [            1:0] ri_eew,
+    input wire [            1:0] ri_demul,
+    input wire [            3:0] ri_nregs,
+
+    output wire                   rs_req_valid,
+    input  wire                   rs_req_ready,
+    output wire [ `OJV_TAG_W-1:0] rs_req_tag,
+    output wire [`OJV_ELEM_W-1:0] rs_req_elem,
+    output wire [`OJV_PREG_W-1:0] rs_req_vd,
+    output wire [`OJV_PREG_W-1:0] rs_req_vdold,
+    output wire [            1:0] rs_req_eew,
+    output wire [            1:0] rs_req_demul,
+    output wire [            3:0] rs_req_nregs,
 
     input wire                    wbe_issue_valid,
     input wire [  `OJV_TAG_W-1:0] wbe_issue_tag,
@@ -112,6 +136,10 @@ module ojv_wb #(
   reg     [        VLENB-1:0] s2_hi_be_next;
   reg     [        VLENB-1:0] s2_lo_be_reg;
   reg     [        VLENB-1:0] s2_lo_be_next;
+  reg                         s2_list_reg;
+  reg                         s2_list_next;
+  reg     [   `OJV_PCS_W-1:0] s2_pieces_reg;
+  reg     [   `OJV_PCS_W-1:0] s2_pieces_next;
 
   // Carry register
   reg                         carry_valid_reg;
@@ -193,6 +221,7 @@ module ojv_wb #(
   reg                         line_used;
   reg                         chkw_event;
   reg     [        TAG_W-1:0] chkw_event_tag;
+  reg                         list_step;
 
   wire                        pop;
   wire                        s1_open;
@@ -205,6 +234,15 @@ module ojv_wb #(
 
   wire                        fill_killed;
   wire                        fill_go;
+  wire                        fill_any;
+  wire                        restore_go;
+  wire                        restore_match;
+  wire                        list_start;
+  wire                        list_any;
+  wire    [              2:0] list_rel;
+  wire    [         VLEN-1:0] list_data;
+  wire    [        VLENB-1:0] list_be;
+  wire                        list_last;
   wire                        carry_killed;
   wire                        carry_live;
   wire                        carry_urgent;
@@ -262,6 +300,16 @@ module ojv_wb #(
   wire    [       ELEM_W-1:0] head_elem;
   wire                        head_trim;
   wire                        count_busy;
+  wire                        head_indexed;
+  wire                        head_restore;
+  wire                        rs_busy;
+  wire                        rs_finish;
+  wire                        rs_take;
+  wire                        rs_start;
+  wire    [        TAG_W-1:0] rs_tag;
+  wire    [       ELEM_W-1:0] rs_elem;
+  wire    [      CAUSE_W-1:0] rs_cause;
+  wire                        rest_idle;
 
   integer                     t;
 
@@ -305,6 +353,8 @@ module ojv_wb #(
     s2_data_next    = s2_data_reg;
     s2_hi_be_next   = s2_hi_be_reg;
     s2_lo_be_next   = s2_lo_be_reg;
+    s2_list_next    = s2_list_reg;
+    s2_pieces_next  = s2_pieces_reg;
     if (s1_adv) begin
       s2_live_next    = s1_live;
       s2_err_next     = s1_err_reg;
@@ -313,17 +363,41 @@ module ojv_wb #(
       s2_reg_next     = rb_rd_reg;
       s2_lo_reg_next  = rb_rd_reg - 1'b1;
       s2_elem_next    = rb_rd_elem;
-      s2_data_next    = rot_data[VLEN-1:0];
+      s2_data_next    = rb_rd_list ? rb_rd_data : rot_data[VLEN-1:0];
       s2_hi_be_next   = rot_bmask[VLENB-1:0] & ~lo_sel;
       s2_lo_be_next   = rot_bmask[VLENB-1:0] & lo_sel;
+      s2_list_next    = rb_rd_list;
+      s2_pieces_next  = rb_rd_pieces;
     end
   end
 
+  // List lines stay in S2 until their last piece is written
+  assign list_start = s1_adv && rb_rd_list;
+
+  ojv_wb_list #(
+      .VLEN(VLEN)
+  ) u_list (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .start    (list_start),
+      .step     (list_step),
+      .line_data(s2_data_reg),
+      .pieces   (s2_pieces_reg),
+      .w_any    (list_any),
+      .w_rel    (list_rel),
+      .w_data   (list_data),
+      .w_be     (list_be),
+      .last     (list_last)
+  );
+
   // Write slot: fills first, then a carry whose tag waits only for it, then
-  // the line in S2, then an idle carry flush
+  // the line in S2, then an idle carry flush. A restore fill that matches no
+  // restore in progress is dropped.
   assign fill_killed = kill_valid && kill_mask[fl_tag];
   assign fl_ready = rst_n;
-  assign fill_go = fl_valid && fl_ready && !fill_killed;
+  assign restore_go = fl_valid && fl_ready && fl_restore && !fill_killed;
+  assign fill_go = fl_valid && fl_ready && !fill_killed && (!fl_restore || restore_match);
+  assign fill_any = |fl_bmask;
 
   assign carry_killed = kill_valid && kill_mask[carry_tag_reg];
   assign carry_live = carry_valid_reg && !carry_killed;
@@ -353,6 +427,7 @@ module ojv_wb #(
     line_used        = 1'b0;
     chkw_event       = 1'b0;
     chkw_event_tag   = s2_tag_reg;
+    list_step        = 1'b0;
     carry_valid_next = carry_live;
     carry_tag_next   = carry_tag_reg;
     carry_reg_next   = carry_reg_reg;
@@ -360,10 +435,10 @@ module ojv_wb #(
     carry_be_next    = carry_be_reg;
 
     if (fill_go) begin
-      w_valid = 1'b1;
+      w_valid = fill_any;
       w_tag   = fl_tag;
       w_reg   = fl_reg;
-      w_data  = {VLEN{1'b1}};
+      w_data  = fl_data;
       w_be    = fl_bmask;
       // Lines that need no write slot still move
       if (s2_valid_reg && (s2_dead || s2_err_reg)) begin
@@ -399,6 +474,15 @@ module ojv_wb #(
       s2_adv     = 1'b1;
       line_used  = 1'b1;
       chkw_event = 1'b1;
+    end else if (s2_valid_reg && s2_list_reg) begin
+      w_valid    = list_any;
+      w_reg      = s2_reg_reg + {{(PREG_W - 3) {1'b0}}, list_rel};
+      w_data     = list_data;
+      w_be       = list_be;
+      list_step  = 1'b1;
+      s2_adv     = list_last;
+      line_used  = list_last;
+      chkw_event = list_last;
     end else if (s2_valid_reg && s2_aligned_reg) begin
       w_valid    = 1'b1;
       s2_adv     = 1'b1;
@@ -617,12 +701,60 @@ module ojv_wb #(
   assign out_killed = kill_valid && kill_mask[out_tag_reg];
   assign taken = cpl_valid && cpl_ready;
   assign out_open = !out_valid_reg || taken || out_killed;
-  assign pop_go = head_valid && out_open;
   assign pop_hit = pop_go ? (ONE_HOT0 << head_tag) : {NTAGS{1'b0}};
   assign head_ok = pend_reg[head_tag] && !(kill_valid && kill_mask[head_tag]);
   assign head_err = err_valid_reg[head_tag];
   assign head_elem = err_elem_reg[head_tag*ELEM_W+:ELEM_W];
   assign head_trim = head_err && fof_reg[head_tag] && (head_elem != {ELEM_W{1'b0}});
+
+  // A trapping indexed load goes to the restore slot instead of the output;
+  // its trap leaves from there once the restore fills are written. A second
+  // one waits at the head while the slot is busy.
+  assign head_restore = head_ok && head_err && !head_trim && head_indexed;
+  assign rs_take = rs_finish && out_open;
+  assign pop_go = head_valid && out_open && !rs_finish && !(head_restore && rs_busy);
+  assign rs_start = pop_go && head_restore;
+
+  ojv_wb_rest u_rest (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .kill_valid  (kill_valid),
+      .kill_mask   (kill_mask),
+      .ri_valid    (ri_valid),
+      .ri_tag      (ri_tag),
+      .ri_vd       (ri_vd),
+      .ri_vdold    (ri_vdold),
+      .ri_eew      (ri_eew),
+      .ri_demul    (ri_demul),
+      .ri_nregs    (ri_nregs),
+      .head_tag    (head_tag),
+      .head_indexed(head_indexed),
+      .clear_valid (taken),
+      .clear_tag   (out_tag_reg),
+      .start_valid (rs_start),
+      .start_tag   (head_tag),
+      .start_elem  (head_elem),
+      .start_cause (err_cause_reg[head_tag*CAUSE_W+:CAUSE_W]),
+      .rs_req_valid(rs_req_valid),
+      .rs_req_ready(rs_req_ready),
+      .rs_req_tag  (rs_req_tag),
+      .rs_req_elem (rs_req_elem),
+      .rs_req_vd   (rs_req_vd),
+      .rs_req_vdold(rs_req_vdold),
+      .rs_req_eew  (rs_req_eew),
+      .rs_req_demul(rs_req_demul),
+      .rs_req_nregs(rs_req_nregs),
+      .fill_valid  (restore_go),
+      .fill_tag    (fl_tag),
+      .fill_match  (restore_match),
+      .busy        (rs_busy),
+      .finish      (rs_finish),
+      .finish_take (rs_take),
+      .finish_tag  (rs_tag),
+      .finish_elem (rs_elem),
+      .finish_cause(rs_cause),
+      .idle        (rest_idle)
+  );
 
   always @* begin
     out_valid_next    = out_valid_reg && !taken && !out_killed;
@@ -636,7 +768,7 @@ module ojv_wb #(
     if (pop_go) begin
       rr_next = !head_sel_e;
     end
-    if (pop_go && head_ok) begin
+    if (pop_go && head_ok && !head_restore) begin
       out_valid_next = 1'b1;
       out_tag_next = head_tag;
       out_trap_next = head_err && !head_trim;
@@ -645,6 +777,15 @@ module ojv_wb #(
       out_vstart_next = (head_err && !head_trim) ? head_elem : {ELEM_W{1'b0}};
       out_vl_valid_next = head_trim;
       out_vl_next = head_trim ? head_elem : {ELEM_W{1'b0}};
+    end
+    if (rs_take) begin
+      out_valid_next    = 1'b1;
+      out_tag_next      = rs_tag;
+      out_trap_next     = 1'b1;
+      out_cause_next    = rs_cause;
+      out_vstart_next   = rs_elem;
+      out_vl_valid_next = 1'b0;
+      out_vl_next       = {ELEM_W{1'b0}};
     end
   end
 
@@ -659,7 +800,7 @@ module ojv_wb #(
   assign count_busy = |count_reg;
   assign idle = !count_busy && !(|ended_reg) && !(|err_valid_reg) && !(|pend_reg) &&
       !qw_valid && !qe_valid && !out_valid_reg && !s1_valid_reg && !s2_valid_reg &&
-      !carry_valid_reg && !vrfw_valid_reg && !chkw_valid_reg && !chke_valid_reg;
+      !carry_valid_reg && !vrfw_valid_reg && !chkw_valid_reg && !chke_valid_reg && rest_idle;
 
   // Queue levels are checked by the bound checker, RRESP bit 0 (EXOKAY) is no
   // error and the upper halves of the rotators only feed the lower ones
@@ -688,6 +829,7 @@ module ojv_wb #(
       s2_live_reg     <= 1'b0;
       s2_err_reg      <= 1'b0;
       s2_aligned_reg  <= 1'b0;
+      s2_list_reg     <= 1'b0;
       s1_err_reg      <= 1'b0;
     end else begin
       s1_valid_reg    <= s1_valid_next;
@@ -707,6 +849,7 @@ module ojv_wb #(
       s2_live_reg     <= s2_live_next;
       s2_err_reg      <= s2_err_next;
       s2_aligned_reg  <= s2_aligned_next;
+      s2_list_reg     <= s2_list_next;
       s1_err_reg      <= s1_err_next;
     end
 
@@ -719,6 +862,7 @@ module ojv_wb #(
     s2_data_reg      <= s2_data_next;
     s2_hi_be_reg     <= s2_hi_be_next;
     s2_lo_be_reg     <= s2_lo_be_next;
+    s2_pieces_reg    <= s2_pieces_next;
     carry_tag_reg    <= carry_tag_next;
     carry_reg_reg    <= carry_reg_next;
     carry_data_reg   <= carry_data_next;

@@ -21,6 +21,9 @@ module ojv_rtrk_chk #(
     input wire [        `OJV_ELEM_W-1:0] ld_elem,
     input wire [        `OJV_PREG_W-1:0] ld_reg,
     input wire [     $clog2(VLEN/8)-1:0] ld_rot,
+    input wire                           ld_list,
+    input wire                           ld_ord,
+    input wire [         `OJV_PCS_W-1:0] ld_pieces,
 
     input wire                m_axi_arvalid,
     input wire                m_axi_arready,
@@ -53,7 +56,8 @@ module ojv_rtrk_chk #(
     input wire [  $clog2(NUM_RIDS):0] free_count,
     input wire [  $clog2(NUM_RIDS):0] rbq_count,
     input wire                        beat_ok,
-    input wire                        free_pop
+    input wire                        free_pop,
+    input wire                        in0_ord
 );
 
   localparam RID_W = $clog2(NUM_RIDS);
@@ -65,6 +69,7 @@ module ojv_rtrk_chk #(
   logic [   TAG_W-1:0] shadow_tag                               [NUM_RIDS];
   logic [NUM_RIDS-1:0] out_bits;
   logic [NUM_RIDS-1:0] got_bits;
+  logic [NUM_RIDS-1:0] ord_bits;
 
   wire                 ar_fire = m_axi_arvalid && m_axi_arready;
   wire                 beat = m_axi_rvalid && m_axi_rready;
@@ -75,8 +80,11 @@ module ojv_rtrk_chk #(
     if (!rst_n) begin
       out_bits <= '0;
       got_bits <= '0;
+      ord_bits <= '0;
     end else begin
       if (alloc_go) shadow_tag[alloc_id] <= in0_tag;
+      if (alloc_go) ord_bits[alloc_id] <= in0_ord;
+      if (beat && out_bits[r_idx]) ord_bits[r_idx] <= 1'b0;
       if (ar_fire) out_bits[ar_idx] <= 1'b1;
       if (beat && out_bits[r_idx]) begin
         out_bits[r_idx] <= 1'b0;
@@ -93,7 +101,7 @@ module ojv_rtrk_chk #(
       (kill_valid && kill_mask[$past(
       ld_tag
   )]) || (ld_valid && $stable(
-      {ld_tag, ld_line, ld_bmask, ld_elem, ld_reg, ld_rot}
+      {ld_tag, ld_line, ld_bmask, ld_elem, ld_reg, ld_rot, ld_list, ld_ord, ld_pieces}
   )));
 
   a_ar_stable :
@@ -159,6 +167,14 @@ module ojv_rtrk_chk #(
       alloc_reg
   ) + free_count + (NUM_RIDS - fresh_reg) == NUM_RIDS);
 
+  // Ordered reads: an ordered line gets its ID, and so its AR, only when
+  // every earlier ordered read has had its beat
+  a_ord_one_out :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_go && in0_ord |-> ord_bits == '0);
+
+  a_ord_at_most_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(ord_bits) <= 1);
+
   a_beat_queued :
   assert property (@(posedge clk) disable iff (!rst_n) beat && out_bits[r_idx] |-> beat_ok);
 
@@ -211,6 +227,9 @@ bind ojv_rtrk ojv_rtrk_chk #(
     .ld_elem       (ld_elem),
     .ld_reg        (ld_reg),
     .ld_rot        (ld_rot),
+    .ld_list       (ld_list),
+    .ld_ord        (ld_ord),
+    .ld_pieces     (ld_pieces),
     .m_axi_arvalid (m_axi_arvalid),
     .m_axi_arready (m_axi_arready),
     .m_axi_arid    (m_axi_arid),
@@ -238,5 +257,6 @@ bind ojv_rtrk ojv_rtrk_chk #(
     .free_count    (free_count),
     .rbq_count     (rbq_count),
     .beat_ok       (beat_ok),
-    .free_pop      (free_pop)
+    .free_pop      (free_pop),
+    .in0_ord       (in0_ord)
 );

@@ -25,6 +25,22 @@ module ojv_wb_chk #(
     input wire [ `OJV_TAG_W-1:0] fl_tag,
     input wire [`OJV_PREG_W-1:0] fl_reg,
     input wire [     VLEN/8-1:0] fl_bmask,
+    input wire                   fl_restore,
+    input wire [       VLEN-1:0] fl_data,
+
+    input wire                  ri_valid,
+    input wire [`OJV_TAG_W-1:0] ri_tag,
+    input wire [           3:0] ri_nregs,
+
+    input wire                   rs_req_valid,
+    input wire                   rs_req_ready,
+    input wire [ `OJV_TAG_W-1:0] rs_req_tag,
+    input wire [`OJV_ELEM_W-1:0] rs_req_elem,
+    input wire [`OJV_PREG_W-1:0] rs_req_vd,
+    input wire [`OJV_PREG_W-1:0] rs_req_vdold,
+    input wire [            1:0] rs_req_eew,
+    input wire [            1:0] rs_req_demul,
+    input wire [            3:0] rs_req_nregs,
 
     input wire                  wbe_issue_valid,
     input wire [`OJV_TAG_W-1:0] wbe_issue_tag,
@@ -66,7 +82,16 @@ module ojv_wb_chk #(
     input wire                               qw_valid,
     input wire                               qe_valid,
     input wire                               s1_valid_reg,
-    input wire [       $clog2(NUM_RIDS)-1:0] s1_id_reg
+    input wire [       $clog2(NUM_RIDS)-1:0] s1_id_reg,
+    input wire                               s2_valid_reg,
+    input wire                               s2_list_reg,
+    input wire                               s2_live_reg,
+    input wire                               list_step,
+    input wire                               w_valid,
+    input wire                               fill_go,
+    input wire                               restore_match,
+    input wire                               s2_adv,
+    input wire                               list_last
 );
 
   localparam NTAGS = `OJV_NUM_TAGS;
@@ -88,6 +113,38 @@ module ojv_wb_chk #(
     end
   end
 
+  // Shadow of indexed loads and of the restore in progress: tag, fills
+  // expected and fills written
+  logic [NTAGS-1:0] indexed;
+  logic rs_open;
+  logic [`OJV_TAG_W-1:0] rs_tag;
+  logic [3:0] rs_due;
+  logic [3:0] rs_done;
+  wire rs_fire = rs_req_valid && rs_req_ready;
+  wire rs_fill = fl_valid && fl_ready && fl_restore && !(kill_valid && kill_mask[fl_tag]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      indexed <= '0;
+      rs_open <= 1'b0;
+    end else begin
+      for (int t = 0; t < NTAGS; t++) begin
+        if (taken && int'(cpl_tag) == t) indexed[t] <= 1'b0;
+        if (ri_valid && int'(ri_tag) == t) indexed[t] <= 1'b1;
+        if (kill_valid && kill_mask[t]) indexed[t] <= 1'b0;
+      end
+      if (rs_fire) begin
+        rs_open <= 1'b1;
+        rs_tag  <= rs_req_tag;
+        rs_due  <= rs_req_nregs;
+        rs_done <= '0;
+      end
+      if (rs_open && rs_fill && fl_tag == rs_tag) rs_done <= rs_done + 1'b1;
+      if (rs_open && ((taken && cpl_tag == rs_tag) || (kill_valid && kill_mask[rs_tag])))
+        rs_open <= 1'b0;
+    end
+  end
+
   // Handshakes
   a_rb_pop :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -105,7 +162,7 @@ module ojv_wb_chk #(
       (kill_valid && kill_mask[$past(
       fl_tag
   )]) || (fl_valid && $stable(
-      {fl_tag, fl_reg, fl_bmask}
+      {fl_tag, fl_reg, fl_bmask, fl_restore, fl_data}
   )));
 
   a_cpl_stable :
@@ -117,6 +174,15 @@ module ojv_wb_chk #(
       {cpl_tag, cpl_trap, cpl_cause, cpl_vstart, cpl_vl_valid, cpl_vl}
   )));
 
+  a_rs_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rs_req_valid && !rs_req_ready |=>
+      (kill_valid && kill_mask[$past(
+      rs_req_tag
+  )]) || (rs_req_valid && $stable(
+      {rs_req_tag, rs_req_elem, rs_req_vd, rs_req_vdold, rs_req_eew, rs_req_demul, rs_req_nregs}
+  )));
+
   a_ready_reset :
   assert property (@(posedge clk) !rst_n |-> !rb_ready && !fl_ready);
 
@@ -125,7 +191,8 @@ module ojv_wb_chk #(
   always @(posedge clk) reset_seen <= !rst_n;
 
   a_valid_reset :
-  assert property (@(posedge clk) !rst_n && reset_seen |-> !cpl_valid && !m_vrfw_valid);
+  assert property (@(posedge clk) !rst_n && reset_seen |-> !cpl_valid && !m_vrfw_valid &&
+                   !rs_req_valid);
 
   // IDs go back in pop order, one per popped line
   a_free_popped :
@@ -146,6 +213,49 @@ module ojv_wb_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       cpl_valid |-> !(cpl_trap && cpl_vl_valid) && (cpl_trap || cpl_vstart == '0) &&
       (!cpl_vl_valid || cpl_vl != '0));
+
+  // Destination restore: only for a trapping indexed load, one at a time,
+  // exactly NREGS fills after the request and before the trap
+  a_rs_req_indexed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rs_req_valid |-> indexed[rs_req_tag] && rs_req_nregs != '0 &&
+      !(kill_valid && kill_mask[rs_req_tag]));
+
+  a_ri_nregs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ri_valid |-> ri_nregs != '0 && ri_nregs <= 4'd8);
+
+  a_rs_req_one :
+  assert property (@(posedge clk) disable iff (!rst_n) rs_fire |-> !rs_open);
+
+  a_rs_fill_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rs_fill |-> rs_open && fl_tag == rs_tag && rs_done < rs_due && restore_match);
+
+  a_rs_cpl_after_fills :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_valid && cpl_trap && indexed[cpl_tag] |->
+      rs_open && rs_tag == cpl_tag && rs_done == rs_due);
+
+  a_rs_only_traps :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_valid && rs_open && cpl_tag == rs_tag |-> cpl_trap);
+
+  // List lines: writes only from a live line, which counts off once, with
+  // its last write
+  a_list_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      list_step && w_valid |-> s2_valid_reg && s2_list_reg && s2_live_reg &&
+      !(kill_valid && kill_mask[s2_tag_reg]));
+
+  a_list_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) list_step |-> !fill_go);
+
+  a_list_last_leaves :
+  assert property (@(posedge clk) disable iff (!rst_n) list_step |-> s2_adv == list_last);
+
+  a_used_leaves :
+  assert property (@(posedge clk) disable iff (!rst_n) line_used |-> s2_adv);
 
   a_pend_ended :
   assert property (@(posedge clk) disable iff (!rst_n) (pend_reg & ~ended_reg) == '0);
@@ -214,6 +324,20 @@ bind ojv_wb ojv_wb_chk #(
     .fl_tag         (fl_tag),
     .fl_reg         (fl_reg),
     .fl_bmask       (fl_bmask),
+    .fl_restore     (fl_restore),
+    .fl_data        (fl_data),
+    .ri_valid       (ri_valid),
+    .ri_tag         (ri_tag),
+    .ri_nregs       (ri_nregs),
+    .rs_req_valid   (rs_req_valid),
+    .rs_req_ready   (rs_req_ready),
+    .rs_req_tag     (rs_req_tag),
+    .rs_req_elem    (rs_req_elem),
+    .rs_req_vd      (rs_req_vd),
+    .rs_req_vdold   (rs_req_vdold),
+    .rs_req_eew     (rs_req_eew),
+    .rs_req_demul   (rs_req_demul),
+    .rs_req_nregs   (rs_req_nregs),
     .wbe_issue_valid(wbe_issue_valid),
     .wbe_issue_tag  (wbe_issue_tag),
     .wbe_end_valid  (wbe_end_valid),
@@ -250,5 +374,14 @@ bind ojv_wb ojv_wb_chk #(
     .qw_valid       (qw_valid),
     .qe_valid       (qe_valid),
     .s1_valid_reg   (s1_valid_reg),
-    .s1_id_reg      (s1_id_reg)
+    .s1_id_reg      (s1_id_reg),
+    .s2_valid_reg   (s2_valid_reg),
+    .s2_list_reg    (s2_list_reg),
+    .s2_live_reg    (s2_live_reg),
+    .list_step      (list_step),
+    .w_valid        (w_valid),
+    .fill_go        (fill_go),
+    .restore_match  (restore_match),
+    .s2_adv         (s2_adv),
+    .list_last      (list_last)
 );
