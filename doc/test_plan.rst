@@ -70,7 +70,7 @@ Tests
    * - ``read_timeout``, ``late_fault_after_timeout``
      - a read held past the watchdog limit, alone and before a page fault on a later line; known issues until the watchdog is built
 
-Unit testbenches: ``dv/unit/agu`` (line walk, fills, active bytes, abort, kill, back-to-back throughput), ``dv/unit/rtrk`` (ID lifecycle under out-of-order beats, kills and ARREADY backpressure, including a kill in the cycle of the last beat), ``dv/unit/st`` (capture, assembly, strobes, the overlap hold, kills during capture, store throughput).
+Unit testbenches: ``dv/unit/agu`` (line walk, fills, active bytes, abort, kill, back-to-back throughput), ``dv/unit/rtrk`` (ID lifecycle under out-of-order beats, kills and ARREADY backpressure, including a kill in the cycle of the last beat; ordered reads one at a time, also when the earlier one is killed; descriptors with piece lists; list lines through rtrk and wb together with agnostic fills, read errors, destination restores, kills and tag reuse), ``dv/unit/st`` (capture, assembly, strobes, the overlap hold, kills during capture, store throughput).
 
 Planned
 -------

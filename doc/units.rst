@@ -157,6 +157,10 @@ Destination restore of indexed loads
 
 At the start of every indexed load pass the AGU sends ``ri_valid`` with ``ri_tag``, ``ri_vd``, ``ri_vdold``, ``ri_eew``, ``ri_demul``, ``ri_nregs``; ``wb`` keeps them per tag. When such a load is about to complete with a trap at element ``e`` (not a fault-only-first trim), ``wb`` first raises ``rs_req_valid`` with ``rs_req_tag``, ``rs_req_elem``, ``rs_req_vd``, ``rs_req_vdold``, ``rs_req_eew``, ``rs_req_demul``, ``rs_req_nregs`` and waits for ``rs_req_ready``. The AGU takes the request between passes (before naming a new pass), reads ``VDOLD + r`` for ``r`` = 0 to ``NREGS - 1`` through port A and sends exactly ``NREGS`` restore fills, ``fl_restore`` set, with ``fl_data`` the register read and ``fl_bmask`` the bytes of field elements at and above ``e`` in register ``VD + r`` (bytes from ``(e << EEW) - ((r mod 2^DEMUL) x 64)`` onward, clipped to 0 and 64, possibly none). ``wb`` writes each restore fill and completes the load with its trap after the last one. A kill of the tag drops the request, the remaining restore fills and the completion.
 
+In ``wb`` the fields sit in ``ojv_wb_rest`` with a flag per tag. The flag is cleared when the tag's completion is taken and when the tag is killed, and an ``ri_valid`` in the cycle of a kill of its tag is ignored, so a tag reused after a kill starts clean. The restore decision is made when the tag reaches the head of ``wb``'s completion queues: a trap (not a fault-only-first trim) of a flagged tag moves the tag into the single restore slot instead of the completion output register. ``rs_req_valid`` rises in the next cycle, is registered and stays high with stable fields until ``rs_req_ready``. It is low in any cycle in which ``kill_mask`` holds its tag. While the slot is busy, a second tag that needs a restore waits at the head and the completions behind it wait too.
+
+Restore fills are matched against the slot: a fill with ``fl_restore`` set is written and counted only when its tag is the slot's, the request has been taken in an earlier cycle and fewer than ``NREGS`` fills have been counted. Any other restore fill is dropped. A restore fill with an empty ``fl_bmask`` counts but makes no VRF write. In the cycle after the last fill is accepted, the trap enters the completion output register, ahead of any completion at the queue head, so ``cpl_valid`` comes two cycles after the last fill and one cycle after its VRF write. A kill of the slot's tag empties the slot, drops the request in its cycle and makes later restore fills of the tag drop.
+
 Fills (agu to wb)
 -----------------
 
@@ -170,7 +174,36 @@ xlat outputs
 rtrk and wb
 -----------
 
-``rtrk`` allocates a read ID per load line, writes the descriptor (tag, bmask, elem, reg, rot) and sends AR. ``rid_discard`` is set for every allocated ID whose tag is killed, including one whose AR still waits for ARREADY. Each R beat is written to the reassembly buffer slot of its ID and the ID is queued on ``rb_valid``/``rb_id``/``rb_resp``. ``wb`` pops an ID, reads the slot and descriptor with ``rb_rd_en``/``rb_rd_id`` (data on ``rb_rd_*`` one cycle later), and returns the ID with ``rid_free_valid``/``rid_free_id`` once it no longer needs the slot. An ID is never reissued before it is returned.
+``rtrk`` allocates a read ID per load line, writes the descriptor and sends AR. The tag of each ID is a flop, so that a kill can reach every ID at once, and the rest of the descriptor is one 320-bit word per ID in the read descriptor RAM (``ojv_ram_1r1w``, 64 x 320, five 64-bit tiles of the register-file macro in the synthesis build):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Use in ``wb``
+   * - ``list``
+     - 1
+     - the line is an element-list line
+   * - ``pieces``
+     - 232
+     - piece list of a list line, zero on a contiguous line
+   * - ``bmask``
+     - 64
+     - active line bytes (contiguous placement)
+   * - ``elem``
+     - 10
+     - lowest element of the line, where a read error binds
+   * - ``reg``
+     - 7
+     - ``lq_reg``: the destination register of a contiguous line, the group base ``VD`` of a list line
+   * - ``rot``
+     - 6
+     - rotation of a contiguous line, unused on a list line
+
+``ld_ord`` is not stored in the RAM. Each ID has an ordered flag instead, set when an ``ld_ord`` line is given the ID and cleared when the ID's R beat arrives, whether or not the ID is discarded. An ``ld_ord`` line at the head of ``rtrk``'s input buffer gets no ID while any flag is set, and the lines behind it wait too, since AR issue is in order. The ordered AR therefore leaves two cycles after the previous ordered beat at the earliest: the flag clears at the beat, the line takes its ID in the next cycle, and the AR register is valid in the one after. ``rid_discard`` is set for every allocated ID whose tag is killed, including one whose AR still waits for ARREADY. Each R beat is written to the reassembly buffer slot of its ID and the ID is queued on ``rb_valid``/``rb_id``/``rb_resp``. ``wb`` pops an ID, reads the slot and descriptor with ``rb_rd_en``/``rb_rd_id`` (data on ``rb_rd_*`` one cycle later), and returns the ID with ``rid_free_valid``/``rid_free_id`` once it no longer needs the slot. An ID is never reissued before it is returned.
+
+A list line is read like any other and moves into ``wb``'s second stage unrotated, with its pieces; its ID goes back to the free list as it moves. It stays there while ``ojv_wb_list`` places its pieces in groups of four (pieces 0 to 3, then 4 to 7). In each cycle that the line has the write slot, the first unwritten piece of the group names the register (``rb_rd_reg + REL``) and every unwritten piece of the group with the same ``REL`` goes into that one write, each piece's bytes rotated from line byte ``OFF`` to register byte ``RBY``. A group therefore takes one cycle per register it touches. For example, a ``vluxei64`` line with four elements of one register is one write, and a segment line whose four pieces alternate between two fields is two. The line counts off with its last write. Fills keep their priority over lines, and a list line leaves the carry register alone, so a contiguous op's carry survives a list line of another op in between. A discarded or killed list line leaves the stage without a write, as a contiguous line does, and a list line with a read error writes nothing and binds the error to ``rb_rd_elem``.
 
 ``wb`` keeps per-tag state: lines expected (``wbe_issue`` and accepted fills add one, consumed lines and written fills subtract one), pass ended, lowest error element and cause. A consumed line whose ID is discarded changes nothing. A load completes when its pass has ended, its count is zero and none of its data waits in the carry register. A fault-only-first load with an error at e > 0 completes as done with ``vl`` = e. Killed tags lose their state in the kill cycle. When a translation fault and a read error bind to the same element (an element split across two lines), the translation fault's cause is kept, so the result does not depend on when the beat returns. An R beat whose ID is not allocated is dropped.
 
