@@ -10,7 +10,7 @@ VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 
-UNIT_TESTS := agu rtrk st coal
+UNIT_TESTS := agu agu_elem coal rtrk st
 
 .PHONY: all ci lint elab test test-unit test-top mutants clean
 

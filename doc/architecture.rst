@@ -27,7 +27,7 @@ Units
    * - ``ojv_ord``
      - op table of eight ops, page checks of contiguous stores, holds of loads behind older stores, commit gating, choice of the next AGU pass
    * - ``ojv_agu``
-     - one pass at a time: walks an op's lines, computes the active bytes of each line from the mask, emits agnostic fills, owns the port-A arbiter
+     - contiguous engine (walks an op's lines, active bytes from the mask) and element engine (strided, indexed and segment field elements, four lanes per cycle, cut into line pieces and coalesced into lines), agnostic fills, destination restore of trapped indexed loads, the port-A arbiter
    * - ``ojv_xlat``
      - page cache of eight pages, TLB port with four credits, in-order release of lines, fault binding
    * - ``ojv_rtrk``

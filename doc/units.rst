@@ -154,6 +154,38 @@ Inside the AGU, the element engine (``ojv_agu_elem``) hands pieces to the coales
 
 The AGU top runs one pass at a time. A pass is taken by the contiguous engine or the element engine according to its op, and it is not started while the other engine still has items of an earlier pass to send, so the items of one pass stay consecutive on the line stream.
 
+Element engine
+~~~~~~~~~~~~~~
+
+The element engine (``ojv_agu_elem``) takes a pass into one of three setup entries as soon as one is free, so it runs up to three passes ahead of its walker. An entry reads the mask register (``VMASK``, loads with ``VM`` = 0) and then the index register that holds element ``VSTART`` (indexed loads) through port A, one read per cycle for the whole engine. The walker's own reads of the later index registers go first, then the entries, oldest first. On the port-A arbiter the contiguous engine goes before the element engine, and the AGU side alternates with ``st`` when both ask. An entry is loaded into the walker when its reads have landed and the fill generator has taken the op. With the reads this far ahead, short gathers (``vluxei64`` at LMUL 1, eight elements) start every two cycles.
+
+The walker sends one group of four lanes per cycle to the address pipe. How the lanes map to field elements depends on ``NF``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fields
+     - Lanes per group
+     - Cycles per segment
+   * - 1
+     - four segments, field 0
+     - 1/4
+   * - 2
+     - two segments, fields 0 and 1
+     - 1/2
+   * - 3 or 4
+     - one segment, fields 0 to ``NF``
+     - 1
+   * - 5 to 8
+     - one segment, fields 0 to 3, then 4 to ``NF``
+     - 2
+
+Groups start at a multiple of their segment count, so the first group of a pass with ``VSTART`` above 0 can have empty lanes below ``VSTART``. Lanes at or above the limit, masked off or past ``NF`` are empty too, and a group with no active lane and not the last of its pass is not sent. A strided pass keeps a running address and adds 1 to 3 times ``STRIDE`` per lane (the triple is added once when the pass is taken). When it resumes from ``VSTART`` above 0, the walker first multiplies the aligned ``VSTART`` by ``STRIDE`` one bit per cycle, ten cycles in all, before its first group. Unit-stride segment passes walk as strided passes with a stride of ``(NF + 1) << EEW``. An indexed pass adds each zero-extended index to ``BASE``.
+
+The address pipe has three stages (the lane operand add, the field offset add, and the line cut) and a beat register. A group without a split element leaves as one beat with lane k in piece k. A group with a split element leaves as two beats: lanes 0 and 1 with their second pieces (``{lane 0, lane 0 second piece, lane 1, lane 1 second piece}``), then lanes 2 and 3. So a beat can have gaps in ``ps_pvalid``; an unused piece and its ``ps_line`` field are all zero. A beat other than the pass's last always has a piece.
+
+The fill generator is offered an op when the entry's mask has landed and the generator is not busy, so a busy generator always works on the op that started last, and the beat with ``ps_last`` waits while the generator is busy with its pass. ``ri_valid`` for an indexed load is sent in the cycle after the op enters the walker.
+
 Coalescer
 ~~~~~~~~~
 
@@ -191,7 +223,7 @@ A list store is admitted with its data slots (``NREGS``), its operand images (``
 Destination restore of indexed loads
 ------------------------------------
 
-At the start of every indexed load pass the AGU sends ``ri_valid`` with ``ri_tag``, ``ri_vd``, ``ri_vdold``, ``ri_eew``, ``ri_demul``, ``ri_nregs``; ``wb`` keeps them per tag. When such a load is about to complete with a trap at element ``e`` (not a fault-only-first trim), ``wb`` first raises ``rs_req_valid`` with ``rs_req_tag``, ``rs_req_elem``, ``rs_req_vd``, ``rs_req_vdold``, ``rs_req_eew``, ``rs_req_demul``, ``rs_req_nregs`` and waits for ``rs_req_ready``. The AGU takes the request between passes (before naming a new pass), reads ``VDOLD + r`` for ``r`` = 0 to ``NREGS - 1`` through port A and sends exactly ``NREGS`` restore fills, ``fl_restore`` set, with ``fl_data`` the register read and ``fl_bmask`` the bytes of field elements at and above ``e`` in register ``VD + r`` (bytes from ``(e << EEW) - ((r mod 2^DEMUL) x 64)`` onward, clipped to 0 and 64, possibly none). ``wb`` writes each restore fill and completes the load with its trap after the last one. A kill of the tag drops the request, the remaining restore fills and the completion.
+At the start of every indexed load pass the AGU sends ``ri_valid`` with ``ri_tag``, ``ri_vd``, ``ri_vdold``, ``ri_eew``, ``ri_demul``, ``ri_nregs``; ``wb`` keeps them per tag. When such a load is about to complete with a trap at element ``e`` (not a fault-only-first trim), ``wb`` first raises ``rs_req_valid`` with ``rs_req_tag``, ``rs_req_elem``, ``rs_req_vd``, ``rs_req_vdold``, ``rs_req_eew``, ``rs_req_demul``, ``rs_req_nregs`` and waits for ``rs_req_ready``. The AGU takes the request between passes (before naming a new pass), reads ``VDOLD + r`` for ``r`` = 0 to ``NREGS - 1`` through port A and sends exactly ``NREGS`` restore fills, ``fl_restore`` set, with ``fl_data`` the register read and ``fl_bmask`` the bytes of field elements at and above ``e`` in register ``VD + r`` (bytes from ``(e << EEW) - ((r mod 2^DEMUL) x 64)`` onward, clipped to 0 and 64, possibly none). ``wb`` writes each restore fill and completes the load with its trap after the last one. A kill of the tag drops the request, the remaining restore fills and the completion. The AGU takes no new pass while ``rs_req_valid`` is high or a restore runs, and it raises ``rs_req_ready`` only when both engines, the coalescer and the fill generator hold nothing. It then reads one old register at a time: a read is issued once the previous restore fill has been taken, so the first fill comes three cycles after ``rs_req_ready`` at the earliest. Restore fills have the lowest priority on the fill port.
 
 In ``wb`` the fields sit in ``ojv_wb_rest`` with a flag per tag. The flag is cleared when the tag's completion is taken and when the tag is killed, and an ``ri_valid`` in the cycle of a kill of its tag is ignored, so a tag reused after a kill starts clean. The restore decision is made when the tag reaches the head of ``wb``'s completion queues: a trap (not a fault-only-first trim) of a flagged tag moves the tag into the single restore slot instead of the completion output register. ``rs_req_valid`` rises in the next cycle, is registered and stays high with stable fields until ``rs_req_ready``. It is low in any cycle in which ``kill_mask`` holds its tag. While the slot is busy, a second tag that needs a restore waits at the head and the completions behind it wait too.
 

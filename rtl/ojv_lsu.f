@@ -7,6 +7,9 @@ rtl/ojv_ord.v
 rtl/ojv_agu_porta.v
 rtl/ojv_agu_contig.v
 rtl/ojv_agu_walk.v
+rtl/ojv_agu_elem_pipe.v
+rtl/ojv_agu_elem.v
+rtl/ojv_agu_elem_rest.v
 rtl/ojv_agu_coal.v
 rtl/ojv_agu_lfill.v
 rtl/ojv_agu.v

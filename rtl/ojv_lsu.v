@@ -341,30 +341,9 @@ module ojv_lsu #(
   wire                       st_idle;
   wire                       fence_fire;
 
-  // List lines: the contiguous engine sends none, and st takes no piece list
-  // yet
-  assign lq_list = 1'b0;
-  assign lq_ord = 1'b0;
-  assign lq_pieces = {`OJV_PCS_W{1'b0}};
+  // st takes no piece list yet
   /* verilator lint_off UNUSEDSIGNAL */
-  wire list_unused = sl_list | sl_ord | (|sl_pieces);
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Fills are all agnostic and no indexed load runs until the element engine
-  // drives these
-  assign fl_restore = 1'b0;
-  assign fl_data = {VLEN{1'b1}};
-  assign ri_valid = 1'b0;
-  assign ri_tag = {`OJV_TAG_W{1'b0}};
-  assign ri_vd = {`OJV_PREG_W{1'b0}};
-  assign ri_vdold = {`OJV_PREG_W{1'b0}};
-  assign ri_eew = 2'd0;
-  assign ri_demul = 2'd0;
-  assign ri_nregs = 4'd0;
-  assign rs_req_ready = 1'b0;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire restore_unused = rs_req_valid | (|rs_req_tag) | (|rs_req_elem) | (|rs_req_vd) |
-      (|rs_req_vdold) | (|rs_req_eew) | (|rs_req_demul) | (|rs_req_nregs);
+  wire                       list_unused = sl_list | sl_ord | (|sl_pieces);
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign s_fence_ready = rst_n & disp_idle & ord_idle & xlat_idle & rtrk_idle & wb_idle & st_idle;
@@ -520,11 +499,32 @@ module ojv_lsu #(
       .lq_reg         (lq_reg),
       .lq_rel         (lq_rel),
       .lq_rot         (lq_rot),
+      .lq_list        (lq_list),
+      .lq_ord         (lq_ord),
+      .lq_pieces      (lq_pieces),
       .fl_valid       (fl_valid),
       .fl_ready       (fl_ready),
       .fl_tag         (fl_tag),
       .fl_reg         (fl_reg),
-      .fl_bmask       (fl_bmask)
+      .fl_bmask       (fl_bmask),
+      .fl_restore     (fl_restore),
+      .fl_data        (fl_data),
+      .ri_valid       (ri_valid),
+      .ri_tag         (ri_tag),
+      .ri_vd          (ri_vd),
+      .ri_vdold       (ri_vdold),
+      .ri_eew         (ri_eew),
+      .ri_demul       (ri_demul),
+      .ri_nregs       (ri_nregs),
+      .rs_req_valid   (rs_req_valid),
+      .rs_req_ready   (rs_req_ready),
+      .rs_req_tag     (rs_req_tag),
+      .rs_req_elem    (rs_req_elem),
+      .rs_req_vd      (rs_req_vd),
+      .rs_req_vdold   (rs_req_vdold),
+      .rs_req_eew     (rs_req_eew),
+      .rs_req_demul   (rs_req_demul),
+      .rs_req_nregs   (rs_req_nregs)
   );
 
   ojv_xlat #(

@@ -53,12 +53,44 @@ module ojv_agu_chk #(
     input wire [ `OJV_TAG_W-1:0] fl_tag,
     input wire [`OJV_PREG_W-1:0] fl_reg,
     input wire [     VLEN/8-1:0] fl_bmask,
+    input wire                   fl_restore,
+    input wire [       VLEN-1:0] fl_data,
+
+    input wire                       lq_list,
+    input wire                       lq_ord,
+    input wire                       ri_valid,
+    input wire                       rs_req_valid,
+    input wire                       rs_req_ready,
+    input wire [     `OJV_TAG_W-1:0] rs_req_tag,
 
     // Internal
     input wire       porta_contend,
     input wire [2:0] setup_count,
     input wire       setup_overrun,
-    input wire       walk_busy
+    input wire       walk_busy,
+    input wire       mask_req_grant,
+    input wire       list_req_grant,
+    input wire       c_nxt_take,
+    input wire       e_pass_take,
+    input wire       c_lq_valid,
+    input wire       k_lq_valid,
+    input wire       c_fl_valid,
+    input wire       lf_fl_valid,
+    input wire       r_fl_valid,
+    input wire       contig_busy,
+    input wire       list_busy,
+    input wire       rest_busy,
+
+    // Piece stream
+    input wire                                    ps_valid,
+    input wire                                    ps_ready,
+    input wire [             $clog2(NUM_OPS)-1:0] ps_ent,
+    input wire [                  `OJV_TAG_W-1:0] ps_tag,
+    input wire [                             1:0] ps_kind,
+    input wire                                    ps_last,
+    input wire [                             3:0] ps_pvalid,
+    input wire [4*(`OJV_VA_W-$clog2(VLEN/8))-1:0] ps_line,
+    input wire [                 4*`OJV_PC_W-1:0] ps_piece
 );
 
   localparam ENT_W = $clog2(NUM_OPS);
@@ -68,6 +100,8 @@ module ojv_agu_chk #(
   wire lq_killed = kill_valid && (lq_store ? kill_ent[lq_ent] : kill_mask[lq_tag]);
   wire lq_fire = lq_valid && lq_ready;
   wire fl_killed = kill_valid && kill_mask[fl_tag];
+  wire ps_store = ps_kind == `OJV_ITEM_STORE;
+  wire ps_killed = kill_valid && (ps_store ? kill_ent[ps_ent] : kill_mask[ps_tag]);
   wire nxt_store = nxt_rec[`OJV_OP_STORE];
 
   // Line stream handshake
@@ -83,11 +117,69 @@ module ojv_agu_chk #(
   a_fl_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       fl_valid && !fl_ready && !fl_killed |=> fl_valid && $stable(
-      {fl_tag, fl_reg, fl_bmask}
+      {fl_tag, fl_reg, fl_bmask, fl_restore, fl_data}
   ));
 
+  // A restore fill may carry no byte; wb counts it all the same
   a_fl_nonzero :
-  assert property (@(posedge clk) disable iff (!rst_n) fl_valid |-> fl_bmask != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) fl_valid && !fl_restore |-> fl_bmask != '0);
+
+  a_fl_agnostic_ones :
+  assert property (@(posedge clk) disable iff (!rst_n) fl_valid && !fl_restore |-> &fl_data);
+
+  // One source at a time on the line stream and on the fill port
+  a_lq_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n) !(c_lq_valid && k_lq_valid));
+
+  a_fl_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0({c_fl_valid, lf_fl_valid, r_fl_valid}));
+
+  a_list_item_shape :
+  assert property (@(posedge clk) disable iff (!rst_n) lq_valid && lq_list |-> !c_lq_valid);
+
+  // Engines never hold passes at the same time, and restores run alone
+  a_engines_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(contig_busy && list_busy));
+
+  a_take_one_engine :
+  assert property (@(posedge clk) disable iff (!rst_n) !(c_nxt_take && e_pass_take));
+
+  a_restore_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) rest_busy |-> !nxt_take);
+
+  a_rs_accept_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rs_req_valid && rs_req_ready |-> !contig_busy && !list_busy);
+
+  // Piece stream handshake and shape
+  a_ps_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ps_valid && !ps_ready && !ps_killed |=> ps_valid && $stable(
+      {ps_ent, ps_tag, ps_kind, ps_last, ps_pvalid, ps_line, ps_piece}
+  ));
+
+  a_ps_nonempty :
+  assert property (@(posedge clk) disable iff (!rst_n) ps_valid && !ps_last |-> ps_pvalid != 4'd0);
+
+  genvar gk;
+  generate
+    for (gk = 0; gk < 4; gk = gk + 1) begin : g_piece
+      wire [`OJV_PC_W-1:0] piece = ps_piece[gk*`OJV_PC_W+:`OJV_PC_W];
+      a_ps_valid_bit :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ps_valid |-> piece[`OJV_PC_VALID] == ps_pvalid[gk]);
+      a_ps_in_line :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ps_valid && ps_pvalid[gk] |-> {1'b0, piece[`OJV_PC_OFF]} + {4'd0, piece[`OJV_PC_LEN]} < 7'd64);
+      a_ps_in_reg :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ps_valid && ps_pvalid[gk] |-> {1'b0, piece[`OJV_PC_RBY]} + {4'd0, piece[`OJV_PC_LEN]} < 7'd64);
+      a_ps_unused_zero :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ps_valid && !ps_pvalid[gk] |-> piece == '0);
+    end
+  endgenerate
 
   // Item shape
   a_line_bmask :
@@ -159,12 +251,20 @@ module ojv_agu_chk #(
 
   a_agu_read_at_take :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_vrfa_valid && !(pa_st_req_valid && pa_st_req_ready) |->
-      nxt_take && !nxt_store && !nxt_rec[`OJV_OP_VM] && m_vrfa_reg == nxt_rec[`OJV_OP_VMASK]);
+      mask_req_grant |->
+      c_nxt_take && !nxt_store && !nxt_rec[`OJV_OP_VM] && m_vrfa_reg == nxt_rec[`OJV_OP_VMASK]);
+
+  a_port_one_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0({pa_st_req_valid && pa_st_req_ready, mask_req_grant, list_req_grant}));
+
+  a_port_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_vrfa_valid == (pa_st_req_valid && pa_st_req_ready || mask_req_grant || list_req_grant));
 
   a_contend_one_wins :
   assert property (@(posedge clk) disable iff (!rst_n)
-      porta_contend |-> (pa_st_req_ready != nxt_take));
+      porta_contend |-> (pa_st_req_ready != (mask_req_grant || list_req_grant)));
 
   // Items of one pass are consecutive and in element order
   reg open_reg;
@@ -214,6 +314,22 @@ module ojv_agu_chk #(
   c_fill_wait :
   cover property (@(posedge clk) disable iff (!rst_n) fl_valid && !fl_ready && walk_busy);
 
+  c_list_line :
+  cover property (@(posedge clk) disable iff (!rst_n) lq_valid && lq_ready && lq_list);
+
+  c_list_ord :
+  cover property (@(posedge clk) disable iff (!rst_n) lq_valid && lq_ready && lq_ord);
+
+  c_split_piece :
+  cover property (@(posedge clk) disable iff (!rst_n) ps_valid && ps_ready && ps_pvalid == 4'b1111 &&
+      ps_line[0+:58] != ps_line[58+:58]);
+
+  c_restore :
+  cover property (@(posedge clk) disable iff (!rst_n) fl_valid && fl_ready && fl_restore);
+
+  c_dest_info :
+  cover property (@(posedge clk) disable iff (!rst_n) ri_valid);
+
 endmodule
 
 bind ojv_agu ojv_agu_chk #(
@@ -262,8 +378,37 @@ bind ojv_agu ojv_agu_chk #(
     .fl_tag         (fl_tag),
     .fl_reg         (fl_reg),
     .fl_bmask       (fl_bmask),
+    .fl_restore     (fl_restore),
+    .fl_data        (fl_data),
+    .lq_list        (lq_list),
+    .lq_ord         (lq_ord),
+    .ri_valid       (ri_valid),
+    .rs_req_valid   (rs_req_valid),
+    .rs_req_ready   (rs_req_ready),
+    .rs_req_tag     (rs_req_tag),
     .porta_contend  (porta_contend),
     .setup_count    (setup_count),
     .setup_overrun  (setup_overrun),
-    .walk_busy      (walk_busy)
+    .walk_busy      (walk_busy),
+    .mask_req_grant (mask_req_grant),
+    .list_req_grant (list_req_grant),
+    .c_nxt_take     (c_nxt_take),
+    .e_pass_take    (e_pass_take),
+    .c_lq_valid     (c_lq_valid),
+    .k_lq_valid     (k_lq_valid),
+    .c_fl_valid     (c_fl_valid),
+    .lf_fl_valid    (lf_fl_valid),
+    .r_fl_valid     (r_fl_valid),
+    .contig_busy    (contig_busy),
+    .list_busy      (list_busy),
+    .rest_busy      (rest_busy),
+    .ps_valid       (ps_valid),
+    .ps_ready       (ps_ready),
+    .ps_ent         (ps_ent),
+    .ps_tag         (ps_tag),
+    .ps_kind        (ps_kind),
+    .ps_last        (ps_last),
+    .ps_pvalid      (ps_pvalid),
+    .ps_line        (ps_line),
+    .ps_piece       (ps_piece)
 );
