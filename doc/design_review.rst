@@ -44,12 +44,12 @@ First review
      - ``vluxei64`` at LMUL 1 paid the two-cycle VRF read and the scheduling per op: 2.0 elements per cycle against 2.5.
      - target missed
      - ord names the next op during the current pass and the AGU prefetches its mask and first index register.
-     - ``perf_gather_8in2_lmul1``, ``perf_gather_8in2_lmul1_masked``, ``perf_gather_8in2_lmul8``, ``perf_gather_8in2_lmul8_masked``, known issues until gathers are built
+     - ``perf_gather_8in2_lmul1``, ``perf_gather_8in2_lmul1_masked``, ``perf_gather_8in2_lmul8``, ``perf_gather_8in2_lmul8_masked``, passing (2.55 elements per cycle); the element engine's unit testbench measures short gathers back to back at the piece stream
    * - R7
      - A kill in the same cycle as the killed op's last beat: the beat was queued, missed the one-cycle kill and was applied after the tag was reused. A late beat after a watchdog timeout did the same. A kill also needed 64 reads of a one-port RAM.
      - data corruption
      - Per-ID tag and discard bit in flops. A kill sets the discard bit of every unfreed ID of a killed tag, including an AR waiting for ARREADY, and wb gates writes and counts on it.
-     - rtrk unit test (kill in the cycle of the last beat); top-level tests ``kill_last_beat``, ``kill_inflight`` and ``kill_arready_low``, and the gather form ``kill_last_beat_reuse`` (a known issue until gathers are built); the timeout case is planned with the watchdog
+     - rtrk unit test (kill in the cycle of the last beat); top-level tests ``kill_last_beat``, ``kill_inflight`` and ``kill_arready_low``, and the gather form ``kill_last_beat_reuse``; the timeout case is planned with the watchdog
    * - R8
      - A load fills the page cache for a read-only page, and a younger store hits that entry and writes without a permission check.
      - data corruption
@@ -59,7 +59,7 @@ First review
      - A random gather needs about 0.82 TLB requests per cycle. With credits returned a cycle late, a 4-cycle TLB gives only 0.80.
      - target missed (minor)
      - A credit is reused in the cycle its reply arrives. The target runs use a 2-cycle TLB.
-     - ``perf_gather_random`` and ``perf_gather_random_tlb4``, known issues until gathers are built
+     - ``perf_gather_random`` and ``perf_gather_random_tlb4``, passing (0.977 elements per cycle with either TLB)
 
 Second review
 -------------
@@ -82,7 +82,7 @@ Second review
      - ``vluxei64.v v8, (x10), v8`` traps at element 3 after elements 4 to 7 were written, so the resumed instruction reads loaded data as indices.
      - wrong result
      - Vector issue passes the previous physical destination group on ``s_disp_vdold`` and keeps it until commit. Before an indexed load reports a trap at e, wb restores the destination elements at and above e from that group.
-     - ``gather_trap_vd_is_vs2`` (trap at element 3, then resumed), a known issue until gathers are built; the reference model requires the restored values above every indexed-load trap
+     - ``gather_trap_vd_is_vs2`` (trap at element 3, then resumed), passing; the reference model requires the restored values above every indexed-load trap
    * - S3
      - A committed strided store is translated again at perform time; after an eviction and a page-table change the new walk faults or returns another frame.
      - data corruption
@@ -92,7 +92,7 @@ Second review
      - An ordered indexed store writes data to line A and a flag to line B; the two writes have different AXI IDs and may be performed in either order.
      - ordering
      - For ordered indexed ops each line is issued only after the previous line's R or B has arrived.
-     - ``ordered_scatter_b_wait`` (first B held, each AW after the B before) and ``ordered_gather_no_overtake`` (first R held, each AR after the R before), known issues until ordered indexed ops are built
+     - ``ordered_scatter_b_wait`` (first B held, each AW after the B before) and ``ordered_gather_no_overtake`` (first R held, each AR after the R before); the scatter test is a known issue until scatters are built, the gather test passes
    * - S5
      - A killed load's TLB request is still outstanding when a fence is accepted; the late reply refills the page cache with a translation from before the fence.
      - data corruption

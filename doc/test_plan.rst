@@ -82,7 +82,7 @@ Tests
 Strided, indexed and segment ops
 --------------------------------
 
-These tests set the reference model to the full decode of the Interface specification. Until the strided, indexed and segment kinds are built they complete as illegal instructions, so each test below is listed in ``dv/tests/known_issues.txt`` with that reason, except the two expected failures and ``perf_kill_64_reads``. Indices are set in the architectural registers v24 to v31 before the ops are dispatched, so the core model renames around them like any other source.
+These tests set the reference model to the full decode of the Interface specification. The load tests pass. Strided, indexed and segment stores still complete as illegal instructions, so each store test below is listed in ``dv/tests/known_issues.txt`` with that reason. Indices are set in the architectural registers v24 to v31 before the ops are dispatched, so the core model renames around them like any other source.
 
 .. list-table::
    :header-rows: 1
@@ -150,7 +150,7 @@ The gather figures run under a 60-cycle read latency, a 20-cycle write response,
 
 Seeds 101 to 130 of ``random``, ``random_faults``, ``random_kills`` and ``reset_traffic`` were run once outside CI, and all 120 runs passed.
 
-Unit testbenches: ``dv/unit/agu`` (line walk, fills, active bytes, abort, kill, back-to-back throughput), ``dv/unit/rtrk`` (ID lifecycle under out-of-order beats, kills and ARREADY backpressure, including a kill in the cycle of the last beat; ordered reads one at a time, also when the earlier one is killed; descriptors with piece lists; list lines through rtrk and wb together with agnostic fills, read errors, destination restores, kills and tag reuse), ``dv/unit/st`` (capture, assembly, strobes, the overlap hold, kills during capture, store throughput), ``dv/unit/coal`` (the coalescer and the list fill generator against a reference splitter and coalescer: strided, segment and indexed passes with random indices, masks, elements split across lines and kills in mid-pass, every active byte carried exactly once, item order, one last item per pass, fill byte masks, and the 8-in-2 gather rate of the coalescer alone).
+Unit testbenches: ``dv/unit/agu`` (line walk, fills, active bytes, abort, kill, back-to-back throughput), ``dv/unit/agu_elem`` (the element engine against a piece model written from the unit interfaces: random strided, indexed and segment passes with vstart, masks, zero, negative and wrapping strides and elements split across lines, with port-A grants, piece-stream backpressure and fill-generator delays at random, aborts and kills in mid-pass, exactly one last beat per pass and never while its fills are pending, and back-to-back ``vluxei64`` at LMUL 1 at the piece stream), ``dv/unit/rtrk`` (ID lifecycle under out-of-order beats, kills and ARREADY backpressure, including a kill in the cycle of the last beat; ordered reads one at a time, also when the earlier one is killed; descriptors with piece lists; list lines through rtrk and wb together with agnostic fills, read errors, destination restores, kills and tag reuse), ``dv/unit/st`` (capture, assembly, strobes, the overlap hold, kills during capture, store throughput), ``dv/unit/coal`` (the coalescer and the list fill generator against a reference splitter and coalescer: strided, segment and indexed passes with random indices, masks, elements split across lines and kills in mid-pass, every active byte carried exactly once, item order, one last item per pass, fill byte masks, and the 8-in-2 gather rate of the coalescer alone).
 
 Planned
 -------

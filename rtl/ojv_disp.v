@@ -282,8 +282,8 @@ module ojv_disp #(
 
   // Kinds performed in this release. Every other kind decodes fully and then
   // completes as illegal.
-  assign kind_performed = is_unit && (((umop_normal || umop_fof) && (h_nf == 3'd0)) ||
-                                      umop_whole || umop_mask);
+  assign kind_performed = (is_unit && (((umop_normal || umop_fof) && (h_nf == 3'd0 || !h_store)) ||
+                                       umop_whole || umop_mask)) || (!is_unit && !h_store);
 
   always @* begin
     case (h_width)

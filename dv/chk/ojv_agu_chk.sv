@@ -56,12 +56,12 @@ module ojv_agu_chk #(
     input wire                   fl_restore,
     input wire [       VLEN-1:0] fl_data,
 
-    input wire                       lq_list,
-    input wire                       lq_ord,
-    input wire                       ri_valid,
-    input wire                       rs_req_valid,
-    input wire                       rs_req_ready,
-    input wire [     `OJV_TAG_W-1:0] rs_req_tag,
+    input wire                  lq_list,
+    input wire                  lq_ord,
+    input wire                  ri_valid,
+    input wire                  rs_req_valid,
+    input wire                  rs_req_ready,
+    input wire [`OJV_TAG_W-1:0] rs_req_tag,
 
     // Internal
     input wire       porta_contend,
@@ -132,8 +132,9 @@ module ojv_agu_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !(c_lq_valid && k_lq_valid));
 
   a_fl_one_source :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $onehot0({c_fl_valid, lf_fl_valid, r_fl_valid}));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {c_fl_valid, lf_fl_valid, r_fl_valid}
+  ));
 
   a_list_item_shape :
   assert property (@(posedge clk) disable iff (!rst_n) lq_valid && lq_list |-> !c_lq_valid);
@@ -255,8 +256,9 @@ module ojv_agu_chk #(
       c_nxt_take && !nxt_store && !nxt_rec[`OJV_OP_VM] && m_vrfa_reg == nxt_rec[`OJV_OP_VMASK]);
 
   a_port_one_owner :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $onehot0({pa_st_req_valid && pa_st_req_ready, mask_req_grant, list_req_grant}));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {pa_st_req_valid && pa_st_req_ready, mask_req_grant, list_req_grant}
+  ));
 
   a_port_owned :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -156,9 +156,10 @@ module ojv_disp_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (op_fire || cpl_fire) && order_known_reg && !kill_valid |-> op_seq == order_next_seq_reg);
 
-  // Record of a performed op
+  // Record of a performed op: list stores are not performed yet
   assert property (@(posedge clk) disable iff (!rst_n)
-      op_valid |-> op_rec[`OJV_OP_MOP] == `OJV_MOP_UNIT && op_rec[`OJV_OP_NF] == 3'd0);
+      op_valid && op_rec[`OJV_OP_STORE] |->
+      op_rec[`OJV_OP_MOP] == `OJV_MOP_UNIT && op_rec[`OJV_OP_NF] == 3'd0);
   assert property (@(posedge clk) disable iff (!rst_n)
       op_valid |-> op_evl != '0 && op_vstart < op_evl);
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -166,7 +167,8 @@ module ojv_disp_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       op_valid |-> (op_vd & {3'd0, op_regs_per_field - 4'd1}) == '0);
   assert property (@(posedge clk) disable iff (!rst_n)
-      op_valid |-> op_rec[`OJV_OP_NIMG] == {3'b000, op_store && !op_vm});
+      op_valid && op_rec[`OJV_OP_MOP] == `OJV_MOP_UNIT |->
+      op_rec[`OJV_OP_NIMG] == {3'b000, op_store && !op_vm});
   assert property (@(posedge clk) disable iff (!rst_n)
       op_valid && op_umop == `OJV_UMOP_MASK |->
           op_eew == 2'd0 && op_nregs == 4'd1 && op_rec[`OJV_OP_VTA] && op_vm &&
@@ -177,7 +179,7 @@ module ojv_disp_chk #(
           op_evl == ((op_nregs * VLENB) >> op_eew));
   assert property (@(posedge clk) disable iff (!rst_n)
       op_valid && (op_umop == `OJV_UMOP_NORMAL || op_umop == `OJV_UMOP_FOF) |->
-          op_evl == op_vl && op_nregs == op_regs_per_field);
+          op_evl == op_vl && op_nregs == op_regs_per_field * ({1'b0, op_rec[`OJV_OP_NF]} + 4'd1));
   assert property (@(posedge clk) disable iff (!rst_n)
       op_valid && op_umop == `OJV_UMOP_FOF |-> !op_store);
 
@@ -218,6 +220,9 @@ module ojv_disp_chk #(
     int emul_x8;
     int regs;
     int fields;
+    int data_bytes;
+    int iemul_x8;
+    int iregs;
     logic legal;
     legal = 1'b1;
     fields = int'(s_disp_nf) + 1;
@@ -246,8 +251,28 @@ module ojv_disp_chk #(
       end
     endcase
     r.eew_log = $clog2(eew_bytes);
-    if (s_disp_mop != 2'd0) legal = 1'b0;
-    if (s_disp_umop == 5'd8) begin
+    if (s_disp_mop != 2'd0) begin
+      // Strided and indexed loads; their stores are not performed yet
+      if (s_disp_store) legal = 1'b0;
+      if (s_disp_vill || s_disp_vtype[2:0] == 3'd4 || s_disp_vtype[5]) legal = 1'b0;
+      sew_bytes = 1 << s_disp_vtype[4:3];
+      lmul_x8 = s_disp_vtype[2] ? (8 >> (8 - int'(s_disp_vtype[2:0]))) : (8 << s_disp_vtype[2:0]);
+      data_bytes = s_disp_mop[0] ? sew_bytes : eew_bytes;
+      emul_x8 = data_bytes * lmul_x8 / sew_bytes;
+      if (emul_x8 < 1 || emul_x8 > 64) legal = 1'b0;
+      regs = (emul_x8 < 8) ? 1 : emul_x8 / 8;
+      r.nregs = regs * fields;
+      if (r.nregs > 8) legal = 1'b0;
+      if (int'(s_disp_vd) % regs != 0) legal = 1'b0;
+      if (s_disp_mop[0]) begin
+        iemul_x8 = eew_bytes * lmul_x8 / sew_bytes;
+        if (iemul_x8 < 1 || iemul_x8 > 64) legal = 1'b0;
+        iregs = (iemul_x8 < 8) ? 1 : iemul_x8 / 8;
+        if (int'(s_disp_vs2) % iregs != 0 || int'(s_disp_vs2) + iregs > 128) legal = 1'b0;
+      end
+      r.eew_log = $clog2(data_bytes);
+      r.evl = int'(s_disp_vl);
+    end else if (s_disp_umop == 5'd8) begin
       if (!(fields == 1 || fields == 2 || fields == 4 || fields == 8) || !s_disp_vm) legal = 1'b0;
       r.nregs = fields;
       r.evl   = fields * VLENB / eew_bytes;
@@ -262,7 +287,7 @@ module ojv_disp_chk #(
       r.vta = 1'b1;
       r.vma = 1'b0;
     end else if (s_disp_umop == 5'd0 || (s_disp_umop == 5'd16 && !s_disp_store)) begin
-      if (s_disp_nf != 0) legal = 1'b0;
+      if (s_disp_nf != 0 && s_disp_store) legal = 1'b0;
       if (s_disp_vill || s_disp_vtype[2:0] == 3'd4 || s_disp_vtype[5]) legal = 1'b0;
       sew_bytes = 1 << s_disp_vtype[4:3];
       lmul_x8   = s_disp_vtype[2] ? (8 >> (8 - int'(s_disp_vtype[2:0]))) : (8 << s_disp_vtype[2:0]);

@@ -33,8 +33,8 @@ package ojv_ref_pkg;
   int unsigned seed = 1;
   bit failed = 0;
 
-  // Strided, indexed and segment ops are not built in this release. Tests of
-  // those kinds clear this and expect what the specification gives.
+  // Strided, indexed and segment stores are not built in this release. Tests
+  // of those kinds clear this and expect what the specification gives.
   bit only_built_kinds = 1;
 
   function automatic void fail(string msg);
@@ -295,7 +295,7 @@ package ojv_ref_pkg;
         d.rpf = (emul8 > 8) ? emul8 / 8 : 1;
         d.group_regs = d.rpf * d.nfields;
         d.evl = op.vl;
-        if (only_built_kinds && (op.mop != 0 || op.nf != 0)) ok = 0;
+        if (only_built_kinds && op.store && (op.mop != 0 || op.nf != 0)) ok = 0;
       end
 
       if ((op.vd % d.rpf) != 0) ok = 0;

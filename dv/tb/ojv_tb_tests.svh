@@ -308,9 +308,9 @@ task automatic test_illegal();
   op.vmask = 0;
   list.push_back(op);
 
-  // Kinds not built: strided, indexed, unit-stride segment
+  // Kinds not built: strided, indexed and unit-stride segment stores
   for (int n = 0; n < 12; n++) begin
-    op = mk_op(n % 2, UMOP_NORMAL, 16, 16, 8, 20, n % 3, 1, 0, 0, base, 8);
+    op = mk_op(1, UMOP_NORMAL, 16, 16, 8, 20, n % 3, 1, 0, 0, base, 8);
     case (n % 4)
       0: op.mop = 2;
       1: op.mop = 1;

@@ -28,50 +28,50 @@ module tb_ojv_agu_elem;
   localparam NUM_OPS = 8;
   localparam PCW = `OJV_PC_W;
 
-  logic                   clk = 1'b0;
-  logic                   rst_n = 1'b0;
+  logic                 clk = 1'b0;
+  logic                 rst_n = 1'b0;
 
-  logic                   pass_valid;
-  logic                   pass_take;
-  logic [            2:0] pass_ent;
-  logic [`OJV_OP_W-1:0]   pass_rec;
-  logic [            9:0] pass_limit;
-  logic                   kill_valid;
-  logic [    NUM_OPS-1:0] kill_ent;
-  logic [           63:0] kill_mask;
-  logic                   abort_valid;
-  logic [            5:0] abort_tag;
-  logic                   pa_req_valid;
-  logic [            6:0] pa_req_reg;
-  logic                   pa_req_grant;
-  logic [       VLEN-1:0] pa_rsp_data;
-  logic                   lf_valid;
-  logic                   lf_ready;
-  logic [`OJV_OP_W-1:0]   lf_rec;
-  logic [       VLEN-1:0] lf_mask;
-  logic                   lf_busy;
-  logic                   ri_valid;
-  logic [            5:0] ri_tag;
-  logic [            6:0] ri_vd;
-  logic [            6:0] ri_vdold;
-  logic [            1:0] ri_eew;
-  logic [            1:0] ri_demul;
-  logic [            3:0] ri_nregs;
-  logic                   ps_valid;
-  logic                   ps_ready;
-  logic [            2:0] ps_ent;
-  logic [            5:0] ps_tag;
-  logic [            1:0] ps_kind;
-  logic                   ps_fof;
-  logic                   ps_ord;
-  logic                   ps_window;
-  logic [            6:0] ps_reg;
-  logic                   ps_last;
-  logic [            3:0] ps_pvalid;
-  logic [        4*58-1:0] ps_line;
-  logic [      4*PCW-1:0] ps_piece;
-  logic                   busy;
-  logic                   walk_busy;
+  logic                 pass_valid;
+  logic                 pass_take;
+  logic [          2:0] pass_ent;
+  logic [`OJV_OP_W-1:0] pass_rec;
+  logic [          9:0] pass_limit;
+  logic                 kill_valid;
+  logic [  NUM_OPS-1:0] kill_ent;
+  logic [         63:0] kill_mask;
+  logic                 abort_valid;
+  logic [          5:0] abort_tag;
+  logic                 pa_req_valid;
+  logic [          6:0] pa_req_reg;
+  logic                 pa_req_grant;
+  logic [     VLEN-1:0] pa_rsp_data;
+  logic                 lf_valid;
+  logic                 lf_ready;
+  logic [`OJV_OP_W-1:0] lf_rec;
+  logic [     VLEN-1:0] lf_mask;
+  logic                 lf_busy;
+  logic                 ri_valid;
+  logic [          5:0] ri_tag;
+  logic [          6:0] ri_vd;
+  logic [          6:0] ri_vdold;
+  logic [          1:0] ri_eew;
+  logic [          1:0] ri_demul;
+  logic [          3:0] ri_nregs;
+  logic                 ps_valid;
+  logic                 ps_ready;
+  logic [          2:0] ps_ent;
+  logic [          5:0] ps_tag;
+  logic [          1:0] ps_kind;
+  logic                 ps_fof;
+  logic                 ps_ord;
+  logic                 ps_window;
+  logic [          6:0] ps_reg;
+  logic                 ps_last;
+  logic [          3:0] ps_pvalid;
+  logic [     4*58-1:0] ps_line;
+  logic [    4*PCW-1:0] ps_piece;
+  logic                 busy;
+  logic                 walk_busy;
 
   always #5 clk = ~clk;
 
@@ -213,17 +213,17 @@ module tb_ojv_agu_elem;
         int rel = (f << demul) + ((i << eew) >> 6);
         int rby = (i << eew) % 64;
         pc.line = a[63:6];
-        pc.off = off;
-        pc.rel = rel;
-        pc.rby = rby;
+        pc.off  = off;
+        pc.rel  = rel;
+        pc.rby  = rby;
         pc.elem = i;
         if (off + nb > 64) begin
           pc.len = 63 - off;
           p.exp.push_back(pc);
           pc.line = a[63:6] + 1;
-          pc.off = 0;
-          pc.len = off + nb - 65;
-          pc.rby = rby + 64 - off;
+          pc.off  = 0;
+          pc.len  = off + nb - 65;
+          pc.rby  = rby + 64 - off;
           p.exp.push_back(pc);
         end else begin
           pc.len = nb - 1;
@@ -240,14 +240,14 @@ module tb_ojv_agu_elem;
     bit vm;
     logic [63:0] base, stride;
     p.rec = '0;
-    mop = (kind >= 0) ? kind : $urandom % 4;
-    eew = $urandom % 4;
+    mop   = (kind >= 0) ? kind : $urandom % 4;
+    eew   = $urandom % 4;
     if (mop == `OJV_MOP_UNIT) nf = 1 + $urandom % 7;
     else nf = ($urandom % 3 == 0) ? $urandom % 8 : 0;
     demul = 0;
     while (((nf + 1) << (demul + 1)) <= 8 && ($urandom % 2)) demul++;
     max_e = (64 >> eew) << demul;
-    ieew = $urandom % 4;
+    ieew  = $urandom % 4;
     if (mop[0] && ((max_e << ieew) > 512)) max_e = 512 >> ieew;
     evl = 1 + $urandom % max_e;
     vstart = ($urandom % 4 == 0) ? $urandom % evl : 0;
@@ -289,10 +289,14 @@ module tb_ojv_agu_elem;
   initial trace = $test$plusargs("trace");
   always @(posedge clk) begin
     if (trace && rst_n) begin
-      $display("%0t take=%b pv=%b e_valid=%b w_valid=%b seek=%b wseg=%0d lim=%0d req=%b grant=%b ps_valid=%b ps_ready=%b last=%b pv=%b lf_valid=%b lf_ready=%b tag=%0d lfbusy=%b lfid=%0d p3id=%0d ptag=%0d wtag=%0d mreq=%b mhave=%b ireq=%b ihave=%b prep=%b lfd=%b",
-               $time, pass_take, pass_valid, dut.e_valid_reg, dut.w_valid_reg, dut.w_seek_reg,
-               dut.w_seg_reg, dut.w_lim_reg, pa_req_valid, pa_req_grant, ps_valid, ps_ready,
-               ps_last, ps_pvalid, lf_valid, lf_ready, ps_tag, lf_busy, dut.lf_id_reg, dut.u_pipe.p3_head_reg[3:1], pass_rec[5:0], dut.w_tag_reg, dut.e_mask_req_reg, dut.e_mask_have_reg, dut.e_idx_req_reg, dut.e_idx_have_reg, dut.e_prep_reg, dut.e_lf_done_reg);
+      $display(
+          "%0t take=%b pv=%b e_valid=%b w_valid=%b seek=%b wseg=%0d lim=%0d req=%b grant=%b ps_valid=%b ps_ready=%b last=%b pv=%b lf_valid=%b lf_ready=%b tag=%0d lfbusy=%b lfid=%0d p3id=%0d ptag=%0d wtag=%0d mreq=%b mhave=%b ireq=%b ihave=%b prep=%b lfd=%b",
+          $time, pass_take, pass_valid, dut.e_valid_reg, dut.w_valid_reg, dut.w_seek_reg,
+          dut.w_seg_reg, dut.w_lim_reg, pa_req_valid, pa_req_grant, ps_valid, ps_ready, ps_last,
+          ps_pvalid, lf_valid, lf_ready, ps_tag, lf_busy, dut.lf_id_reg,
+          dut.u_pipe.p3_head_reg[3:1], pass_rec[5:0], dut.w_tag_reg, dut.e_mask_req_reg,
+          dut.e_mask_have_reg, dut.e_idx_req_reg, dut.e_idx_have_reg, dut.e_prep_reg,
+          dut.e_lf_done_reg);
     end
   end
 
@@ -313,20 +317,33 @@ module tb_ojv_agu_elem;
           if (ps_pvalid[k]) begin
             elem_piece_t g;
             g.line = ps_line[k*58+:58];
-            g.off = pw[`OJV_PC_OFF];
-            g.len = pw[`OJV_PC_LEN];
-            g.rel = pw[`OJV_PC_REL];
-            g.rby = pw[`OJV_PC_RBY];
+            g.off  = pw[`OJV_PC_OFF];
+            g.len  = pw[`OJV_PC_LEN];
+            g.rel  = pw[`OJV_PC_REL];
+            g.rby  = pw[`OJV_PC_RBY];
             g.elem = pw[`OJV_PC_ELEM];
             if (p.aborted) begin
               if (p.got < p.exp.size() && g != p.exp[p.got]) p.got = p.exp.size();
             end else if (p.got >= p.exp.size()) begin
               fail($sformatf("tag %0d: extra piece elem %0d", ps_tag, g.elem));
             end else if (g != p.exp[p.got]) begin
-              fail($sformatf("tag %0d piece %0d: got line %h off %0d len %0d rel %0d rby %0d elem %0d, want line %h off %0d len %0d rel %0d rby %0d elem %0d",
-                             ps_tag, p.got, g.line, g.off, g.len, g.rel, g.rby, g.elem,
-                             p.exp[p.got].line, p.exp[p.got].off, p.exp[p.got].len,
-                             p.exp[p.got].rel, p.exp[p.got].rby, p.exp[p.got].elem));
+              fail($sformatf(
+                   "tag %0d piece %0d: got line %h off %0d len %0d rel %0d rby %0d elem %0d, want line %h off %0d len %0d rel %0d rby %0d elem %0d",
+                   ps_tag,
+                   p.got,
+                   g.line,
+                   g.off,
+                   g.len,
+                   g.rel,
+                   g.rby,
+                   g.elem,
+                   p.exp[p.got].line,
+                   p.exp[p.got].off,
+                   p.exp[p.got].len,
+                   p.exp[p.got].rel,
+                   p.exp[p.got].rby,
+                   p.exp[p.got].elem
+                   ));
             end else begin
               checked++;
             end
@@ -335,7 +352,8 @@ module tb_ojv_agu_elem;
         end
         if (ps_last) begin
           if (!p.aborted && p.got != p.exp.size())
-            fail($sformatf("tag %0d: last beat after %0d of %0d pieces", ps_tag, p.got, p.exp.size()));
+            fail($sformatf("tag %0d: last beat after %0d of %0d pieces", ps_tag, p.got, p.exp.size()
+                 ));
           if (p.last_seen) fail($sformatf("tag %0d: second last beat", ps_tag));
           p.last_seen = 1;
           by_tag[ps_tag] = null;
@@ -367,17 +385,17 @@ module tb_ojv_agu_elem;
       passes.push_back(p);
       @(negedge clk);
       pass_valid = 1'b1;
-      pass_rec = p.rec;
-      pass_ent = p.ent;
+      pass_rec   = p.rec;
+      pass_ent   = p.ent;
       pass_limit = p.rec[`OJV_OP_EVL];
       wait_take();
       pass_valid = 1'b0;
       if (($urandom % 100) < abort_pct) begin
         repeat ($urandom % 12) @(negedge clk);
         if (by_tag[p.tag] == p) begin
-          p.aborted = 1;
+          p.aborted   = 1;
           abort_valid = 1'b1;
-          abort_tag = p.tag;
+          abort_tag   = p.tag;
           @(negedge clk);
           abort_valid = 1'b0;
         end
@@ -385,9 +403,9 @@ module tb_ojv_agu_elem;
       if (($urandom % 100) < kill_pct) begin
         repeat ($urandom % 12) @(negedge clk);
         if (by_tag[p.tag] == p) begin
-          p.killed = 1;
+          p.killed   = 1;
           kill_valid = 1'b1;
-          kill_mask = 64'd1 << p.tag;
+          kill_mask  = 64'd1 << p.tag;
           @(negedge clk);
           kill_valid = 1'b0;
           kill_mask = '0;
@@ -408,7 +426,8 @@ module tb_ojv_agu_elem;
     join_any
     disable fork;
     foreach (passes[i]) begin
-      if (!passes[i].last_seen && !passes[i].killed) fail($sformatf("tag %0d: no last beat", passes[i].tag));
+      if (!passes[i].last_seen && !passes[i].killed)
+        fail($sformatf("tag %0d: no last beat", passes[i].tag));
     end
     passes.delete();
   endtask
@@ -454,8 +473,8 @@ module tb_ojv_agu_elem;
           by_tag[p.tag] = p;
           passes.push_back(p);
           pass_valid = 1'b1;
-          pass_rec = p.rec;
-          pass_ent = p.ent;
+          pass_rec   = p.rec;
+          pass_ent   = p.ent;
           pass_limit = 10'd8;
           wait_take();
           next_tag = (next_tag + 1) % 64;
@@ -487,9 +506,10 @@ module tb_ojv_agu_elem;
     abort_tag = '0;
     foreach (vrf[r]) for (int w = 0; w < 16; w++) vrf[r][w*32+:32] = $urandom;
     // Small indices in part of the index registers, so lines are shared
-    for (int r = 0; r < 32; r++) if (r % 2) for (int b = 0; b < 64; b++) vrf[r][b*8+:8] = $urandom % 4;
-    for (int r = 16; r < 24; r++) for (int w = 0; w < 8; w++)
-      vrf[r][w*64+:64] = 64'((w % 4) * 8 + (w / 4) * 4096);
+    for (int r = 0; r < 32; r++)
+    if (r % 2) for (int b = 0; b < 64; b++) vrf[r][b*8+:8] = $urandom % 4;
+    for (int r = 16; r < 24; r++)
+    for (int w = 0; w < 8; w++) vrf[r][w*64+:64] = 64'((w % 4) * 8 + (w / 4) * 4096);
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
     repeat (2) @(posedge clk);
@@ -507,7 +527,8 @@ module tb_ojv_agu_elem;
     run_passes(300, -1, 0, 30);
     $display("kill        %0d pieces checked, %0d failures", checked, failed);
     run_short(64, 1'b0, rate);
-    $display("vluxei64 LMUL 1, 8 elements, unmasked: %0.3f elements/cycle at the piece stream", rate);
+    $display("vluxei64 LMUL 1, 8 elements, unmasked: %0.3f elements/cycle at the piece stream",
+             rate);
     run_short(64, 1'b1, rate);
     $display("vluxei64 LMUL 1, 8 elements, masked: %0.3f elements/cycle at the piece stream", rate);
 

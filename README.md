@@ -33,6 +33,7 @@ Oujda-VLSU is the out-of-order load-store unit of a RISC-V V 1.0 vector unit wit
 This release performs:
 
 - unit-stride loads and stores (nf = 1), including fault-only-first loads;
+- strided loads, indexed loads (unordered and ordered, 8- to 64-bit indices) and segment loads of all three addressing modes (2 to 8 fields), including fault-only-first segment loads and the restore of the destination above the trap element of a trapping indexed load;
 - whole-register loads and stores (1, 2, 4 and 8 registers) and mask loads and stores;
 - masked and unmasked ops, tail and mask agnostic (all ones) and undisturbed, vstart > 0, misaligned bases and elements, ops crossing a page;
 - precise page faults and access faults from the TLB, and access faults from AXI read errors, at the lowest active element;
@@ -40,7 +41,7 @@ This release performs:
 - load holds behind older stores on overlapping physical ranges (aliases included);
 - the APB register map with the error log and the interrupt for AXI write errors.
 
-Strided, indexed and segment ops are decoded but complete as illegal instructions in this release (see Known issues).
+Strided, indexed and segment stores are decoded but complete as illegal instructions in this release (see Known issues).
 
 ## Build and test
 
@@ -54,7 +55,7 @@ runs, in order:
 | --- | --- |
 | `make lint` | Verilator -Wall and slang on the simulation build and on the synthesis build (register-file macros) |
 | `make elab` | Yosys elaboration of the whole design: no latch, no combinational loop, no undriven or multiply driven net |
-| `make test` | the unit testbenches of agu, rtrk, st and coal (coalescer and list fills), then every top-level test of `dv/tests/list.txt` against the reference model, with the performance tests, and one random test on the synthesis build (register-file macros) |
+| `make test` | the unit testbenches of agu (contiguous engine), agu_elem (element engine), rtrk, st and coal (coalescer and list fills), then every top-level test of `dv/tests/list.txt` against the reference model, with the performance tests, and one random test on the synthesis build (register-file macros) |
 | `make formal` | bounded SymbiYosys proofs of the read-ID lifecycle, kill drain and load completion at VLEN 128 with four read IDs |
 | `make coverage` | line, branch and cover-point coverage of the RTL over the same runs as `make test` |
 | `make mutants` | the 29 one-line deliberate test bugs of `dv/mutants/table.tsv`, each applied to a copy of the RTL and run against the test that must catch it |
@@ -79,15 +80,20 @@ runs, in order:
 | LMUL-8 `vse64` stream, line-aligned base | 0.9 lines/cycle | 0.961 | `make test` (`perf_vse64_aligned`) |
 | LMUL-8 `vse64` stream, base 64m + 8 | 0.9 lines/cycle | 0.977 | `make test` (`perf_vse64_misaligned`) |
 | Kill with 64 reads outstanding to the next accepted op (unit-stride loads) | 6 cycles | 1 | `make test` (`perf_kill_64_reads`) |
+| Kill with 64 reads outstanding from one gather to the next accepted op | 6 cycles | 1 | `make test` (`perf_kill_64_reads_gather`) |
+| `vluxei64`, random indices over 1 MiB | 0.85 elements/cycle | 0.977 | `make test` (`perf_gather_random`) |
+| `vluxei64`, random indices over 1 MiB, TLB reply in 4 cycles | none | 0.977 | `make test` (`perf_gather_random_tlb4`) |
+| `vluxei64`, every 8 elements in 2 lines, LMUL 1, unmasked / masked | 2.5 elements/cycle | 2.548 / 2.548 | `make test` (`perf_gather_8in2_lmul1`, `perf_gather_8in2_lmul1_masked`) |
+| `vluxei64`, every 8 elements in 2 lines, LMUL 8, unmasked / masked | 2.5 elements/cycle | 2.550 / 2.550 | `make test` (`perf_gather_8in2_lmul8`, `perf_gather_8in2_lmul8_masked`) |
 | Coverage of the RTL, line / branch | 90% | 100.0% / 99.1% | `make coverage` |
 
 The streams run 96 ops under a 60-cycle read latency, a 20-cycle write response, no backpressure, a TLB that answers in 2 cycles and a core that commits each op as soon as it is done. Lines per cycle count the R (or W) beats from the first AR (or AW) to the last R (or B).
 
-The gather targets, and the kill figure with the 64 reads coming from one gather, are not measured yet, because indexed ops are not built. Synthesis has not been run.
+The gather figures use the same memory, TLB and core. The coverage figures were measured before the element engine landed and have not been measured again. Synthesis has not been run.
 
 ## Known issues
 
-- Strided, indexed and segment accesses are not built; they complete as illegal instructions. The gather throughput targets are therefore not measured. The tests of these kinds (see the Test plan) are written against the Interface specification and listed in `dv/tests/known_issues.txt` until the kinds land.
+- Strided, indexed and segment stores are not built; they complete as illegal instructions. Their tests (see the Test plan) are written against the Interface specification and listed in `dv/tests/known_issues.txt` until they land.
 - The read watchdog, the write watchdog, SECDED on the reassembly and store buffers, and the corrected-error counters are not built. The tests `read_timeout` and `late_fault_after_timeout` fail for this reason and are listed in `dv/tests/known_issues.txt`.
 - A contiguous load that is checked against an older store translates its pages again in its pass, so a page-table change between the check and the pass is seen without a fence. The tests `load_remap_after_check` and `load_fault_at_check_then_mapped` fail for this reason and are listed in `dv/tests/known_issues.txt`.
 - The formal proofs are bounded (depths 12 to 26 at VLEN 128, four read IDs and four tags) and cover only the read tracker and writeback.
