@@ -47,6 +47,7 @@ test-top:
 -include formal/formal.mk
 -include dv/coverage.mk
 -include dv/mutants/mutants.mk
+-include syn/synth.mk
 
 clean:
 	rm -rf $(BUILD)

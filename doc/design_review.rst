@@ -107,7 +107,7 @@ Second review
 Protocol model
 --------------
 
-The Murphi models (see Protocol model) found no violation of the design rules, but each counterexample met while building them shows a slip the RTL could make too, so each is a directed test.
+The Murphi models (see Protocol model) found no violation of the rules in the unit interfaces, but each counterexample met while building them shows a slip the RTL could make too, so each is a directed test. The gather model showed that the argument of L2 below does not hold on its own (P3).
 
 .. list-table::
    :header-rows: 1
@@ -128,6 +128,31 @@ The Murphi models (see Protocol model) found no violation of the design rules, b
      - wrong result
      - A store's checked range holds younger loads until the store leaves ord, which is after its last B.
      - top-level tests ``store_trap_partial_load`` and ``store_trap_partial_load_alias``
+   * - P3
+     - A contiguous load's check faults on page 0, so the page adds no range. The page table then maps page 0 to the frame of an older committed store whose B is held, with no fence. A pass that translates the page again reads that frame before the store's write and completes as done.
+     - data corruption
+     - A checked load never translates its checked pages again. A page whose check faulted sends no line and traps at its lowest active element in the pass.
+     - ``load_fault_at_check_then_mapped`` (case G4 of the protocol model)
+   * - P4
+     - A gather's restore request waits while the AGU runs another load's pass whose agnostic fill waits for wb. If wb refuses fills while the request waits, the pass never ends and the AGU never takes the request.
+     - deadlock
+     - wb keeps accepting fills and consuming beats of every tag while a restore request waits.
+     - ``pm_g5_restore_with_fill`` and ``gather_fault_with_fill`` (case G5), known issues until gathers are built
+   * - P5
+     - A tag's restore information outlives its gather, so a unit-stride load that reuses the tag and traps is restored from the old VDOLD. Related slips: completing at the acceptance of the last restore fill, and a restore job that survives the kill of its tag.
+     - wrong result
+     - wb clears the restore information at completion and kill and completes after the last restore write. The AGU drops a killed tag's restore job, port-A read and offered fill in the kill cycle.
+     - ``pm_g6_restore_info_cleared`` and ``restore_tag_reuse`` (G6), ``pm_g7_cpl_after_restore_write`` and the LMUL-2 rounds of ``gather_straddle_fault`` (G7, where the VRF monitor fails any write after the completion), ``pm_g8_killed_restore_reuse`` and ``restore_kill_reuse`` (G8), known issues until gathers are built
+   * - P6
+     - ord allocates an entry and writes its age row but leaves its column in the other rows, so an older list load is held by a younger store that can never commit first.
+     - deadlock
+     - Allocation clears the entry's column in every other row.
+     - ``pm_g10_younger_store_no_hold`` and ``list_load_between_stores`` (case G10), with ``pm_g11_list_waits_committed_store`` and ``gather_after_held_store`` (G11) for the hold it must keep, known issues until list loads are built
+   * - P7
+     - rtrk clears its ordered-read register on a read timeout or on a kill, so the next ordered line is issued before the outstanding beat.
+     - ordering
+     - The register is cleared only by the R beat of its ID.
+     - ``pm_g1_ordered_timeout_next_ar`` (G1) and ``pm_g2_ordered_kill_reuse`` and ``ordered_gather_kill_reuse`` (G2), known issues until ordered gathers and, for G1, the read watchdog are built
 
 Later changes
 -------------
@@ -147,7 +172,12 @@ Later changes
      - adopted; the LMUL-8 ``vse64`` stream went from 0.809 to 0.961 lines per cycle
      - ``perf_vse64_aligned``, ``perf_vse64_misaligned``, the st unit testbench and its slot-conservation assertion, the random tests
    * - L2
-     - A load whose page check faults gets no range for that page. Case: a younger load overlaps an older store only on a page that faults for the load. Its lines on that page fault again in its own pass, because the TLB answers the same until a fence and a fence needs an empty LSU, so no byte of that page is read.
+     - A load whose page check faults gets no range for that page. Case: a younger load overlaps an older store only on a page that faults for the load. Its pass takes that page's fault from the check and never translates the page again (L3), so no byte of that page is read.
      - none
      - adopted
-     - the random fault tests, which mix stores, loads and faulting pages; no directed test isolates this case yet
+     - top-level test ``load_fault_at_check_then_mapped``, which maps the faulted page valid before the pass; the random fault tests
+   * - L3
+     - A load whose pages were checked reads with the frames and statuses of its check and never translates those pages again, as a store's perform pass does. Before this change its pass translated every line again. Case: older store S writes physical line X, and load L's page P is checked, maps to frame Z and so L is not held. Before L's pass, P leaves the page cache and now maps X (a PTE changed without a fence, or a page whose check faulted is valid on the new walk, because faults are not cached). L then read X before S had written it. Cases worked through: a load checked on one page of two, because the older store left before page 1 was sent (page 1 is translated in the pass, and no older store is left to order against); page 0 faulted and page 1 fine (the pass traps at the lowest active element on page 0, or reads only page 1 when page 0 has no active element); fault-only-first (a fault on page 1 trims ``vl`` to the lowest active element there); a kill during the pass (its items are dropped by tag as before); the element that straddles both pages (its bytes on page 1 are in the first line of page 1, whose lowest element it is, so a page-1 fault binds to it).
+     - data corruption
+     - adopted
+     - the assertions ``a_nxt_load_pages`` and ``a_nxt_load_checked`` in the ord checker and ``a_given_page`` in the xlat checker, in every top-level run; top-level tests ``load_remap_after_check`` (the page is evicted from the page cache and remapped onto the store's frame between check and pass) and ``load_fault_at_check_then_mapped``, both of which failed on the RTL before this change

@@ -24,6 +24,10 @@ module ojv_agu #(
     input  wire [      `OJV_OP_W-1:0] nxt_rec,
     input  wire [     `OJV_PPN_W-1:0] nxt_ppn0,
     input  wire [     `OJV_PPN_W-1:0] nxt_ppn1,
+    input  wire                       nxt_pre0,
+    input  wire                       nxt_pre1,
+    input  wire [                1:0] nxt_status0,
+    input  wire [                1:0] nxt_status1,
     input  wire [    `OJV_ELEM_W-1:0] nxt_limit,
     output wire                       pass_done_valid,
     output wire [$clog2(NUM_OPS)-1:0] pass_done_ent,
@@ -63,6 +67,7 @@ module ojv_agu #(
     output wire [      `OJV_VA_W-1:0] lq_va,
     output wire                       lq_pre,
     output wire [     `OJV_PPN_W-1:0] lq_ppn,
+    output wire [                1:0] lq_status,
     output wire [         VLEN/8-1:0] lq_bmask,
     output wire [    `OJV_ELEM_W-1:0] lq_elem,
     output wire [    `OJV_PREG_W-1:0] lq_reg,
@@ -130,6 +135,7 @@ module ojv_agu #(
   wire [  `OJV_VA_W-1:0] c_lq_va;
   wire                   c_lq_pre;
   wire [ `OJV_PPN_W-1:0] c_lq_ppn;
+  wire [            1:0] c_lq_status;
   wire [      VLENB-1:0] c_lq_bmask;
   wire [`OJV_ELEM_W-1:0] c_lq_elem;
   wire [`OJV_PREG_W-1:0] c_lq_reg;
@@ -264,6 +270,10 @@ module ojv_agu #(
       .nxt_rec        (nxt_rec),
       .nxt_ppn0       (nxt_ppn0),
       .nxt_ppn1       (nxt_ppn1),
+      .nxt_pre0       (nxt_pre0),
+      .nxt_pre1       (nxt_pre1),
+      .nxt_status0    (nxt_status0),
+      .nxt_status1    (nxt_status1),
       .nxt_limit      (nxt_limit),
       .pass_done_valid(c_pass_done_valid),
       .pass_done_ent  (c_pass_done_ent),
@@ -291,6 +301,7 @@ module ojv_agu #(
       .lq_va          (c_lq_va),
       .lq_pre         (c_lq_pre),
       .lq_ppn         (c_lq_ppn),
+      .lq_status      (c_lq_status),
       .lq_bmask       (c_lq_bmask),
       .lq_elem        (c_lq_elem),
       .lq_reg         (c_lq_reg),
@@ -463,6 +474,7 @@ module ojv_agu #(
   assign lq_va = c_lq_valid ? c_lq_va : k_lq_va;
   assign lq_pre = c_lq_valid & c_lq_pre;
   assign lq_ppn = c_lq_ppn;
+  assign lq_status = c_lq_valid ? c_lq_status : `OJV_TLB_OK;
   assign lq_bmask = c_lq_valid ? c_lq_bmask : k_lq_bmask;
   assign lq_elem = c_lq_valid ? c_lq_elem : k_lq_elem;
   assign lq_reg = c_lq_valid ? c_lq_reg : k_lq_reg;

@@ -139,6 +139,8 @@ module ojv_lsu #(
   wire                       kill_valid;
   wire [  `OJV_NUM_TAGS-1:0] kill_mask;
   wire [  `OJV_NUM_TAGS-1:0] kill_now_mask;
+  wire                       kill_out_now;
+  wire [     `OJV_TAG_W-1:0] cpl_pick_tag;
   wire [        NUM_OPS-1:0] kill_ent;
 
   // disp to ord
@@ -176,6 +178,10 @@ module ojv_lsu #(
   wire [      `OJV_OP_W-1:0] nxt_rec;
   wire [     `OJV_PPN_W-1:0] nxt_ppn0;
   wire [     `OJV_PPN_W-1:0] nxt_ppn1;
+  wire                       nxt_pre0;
+  wire                       nxt_pre1;
+  wire [                1:0] nxt_status0;
+  wire [                1:0] nxt_status1;
   wire [    `OJV_ELEM_W-1:0] nxt_limit;
   wire                       pass_done_valid;
   wire [          ENT_W-1:0] pass_done_ent;
@@ -232,6 +238,7 @@ module ojv_lsu #(
   wire [      `OJV_VA_W-1:0] lq_va;
   wire                       lq_pre;
   wire [     `OJV_PPN_W-1:0] lq_ppn;
+  wire [                1:0] lq_status;
   wire [          VLENB-1:0] lq_bmask;
   wire [    `OJV_ELEM_W-1:0] lq_elem;
   wire [    `OJV_PREG_W-1:0] lq_reg;
@@ -341,11 +348,6 @@ module ojv_lsu #(
   wire                       st_idle;
   wire                       fence_fire;
 
-  // st takes no piece list yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire                       list_unused = sl_list | sl_ord | (|sl_pieces);
-  /* verilator lint_on UNUSEDSIGNAL */
-
   assign s_fence_ready = rst_n & disp_idle & ord_idle & xlat_idle & rtrk_idle & wb_idle & st_idle;
   assign fence_fire    = s_fence_valid & s_fence_ready;
 
@@ -381,6 +383,8 @@ module ojv_lsu #(
       .kill_valid   (kill_valid),
       .kill_mask    (kill_mask),
       .kill_now_mask(kill_now_mask),
+      .cpl_pick_tag (cpl_pick_tag),
+      .kill_out_now (kill_out_now),
       .op_valid     (op_valid),
       .op_ready     (op_ready),
       .op_rec       (op_rec),
@@ -415,6 +419,10 @@ module ojv_lsu #(
       .nxt_rec        (nxt_rec),
       .nxt_ppn0       (nxt_ppn0),
       .nxt_ppn1       (nxt_ppn1),
+      .nxt_pre0       (nxt_pre0),
+      .nxt_pre1       (nxt_pre1),
+      .nxt_status0    (nxt_status0),
+      .nxt_status1    (nxt_status1),
       .nxt_limit      (nxt_limit),
       .pass_done_valid(pass_done_valid),
       .pass_done_ent  (pass_done_ent),
@@ -465,6 +473,10 @@ module ojv_lsu #(
       .nxt_rec        (nxt_rec),
       .nxt_ppn0       (nxt_ppn0),
       .nxt_ppn1       (nxt_ppn1),
+      .nxt_pre0       (nxt_pre0),
+      .nxt_pre1       (nxt_pre1),
+      .nxt_status0    (nxt_status0),
+      .nxt_status1    (nxt_status1),
       .nxt_limit      (nxt_limit),
       .pass_done_valid(pass_done_valid),
       .pass_done_ent  (pass_done_ent),
@@ -494,6 +506,7 @@ module ojv_lsu #(
       .lq_va          (lq_va),
       .lq_pre         (lq_pre),
       .lq_ppn         (lq_ppn),
+      .lq_status      (lq_status),
       .lq_bmask       (lq_bmask),
       .lq_elem        (lq_elem),
       .lq_reg         (lq_reg),
@@ -550,6 +563,7 @@ module ojv_lsu #(
       .lq_va          (lq_va),
       .lq_pre         (lq_pre),
       .lq_ppn         (lq_ppn),
+      .lq_status      (lq_status),
       .lq_bmask       (lq_bmask),
       .lq_elem        (lq_elem),
       .lq_reg         (lq_reg),
@@ -781,6 +795,9 @@ module ojv_lsu #(
       .sl_bmask       (sl_bmask),
       .sl_rel         (sl_rel),
       .sl_rot         (sl_rot),
+      .sl_list        (sl_list),
+      .sl_ord         (sl_ord),
+      .sl_pieces      (sl_pieces),
       .m_axi_awvalid  (m_axi_awvalid),
       .m_axi_awready  (m_axi_awready),
       .m_axi_awid     (m_axi_awid),
@@ -836,6 +853,8 @@ module ojv_lsu #(
       .kill_valid    (kill_valid),
       .kill_mask     (kill_mask),
       .kill_now_mask (kill_now_mask),
+      .kill_out_now  (kill_out_now),
+      .pick_tag      (cpl_pick_tag),
       .a_valid       (dcpl_valid),
       .a_ready       (dcpl_ready),
       .a_tag         (dcpl_tag),
