@@ -522,7 +522,7 @@ module ojv_agu_coal #(
 
   // Outputs
   assign ps_ready = rst_n && !skid_valid_reg;
-  assign lq_valid = out_valid_reg;
+  assign lq_valid = rst_n && out_valid_reg;
   assign lq_kind   = out_hdr_reg[H_STORE] ?
       (out_end_reg ? `OJV_ITEM_STORE_END : `OJV_ITEM_STORE) :
       (out_end_reg ? `OJV_ITEM_LOAD_END : `OJV_ITEM_LOAD);

@@ -3,7 +3,8 @@
 // We hold one load op and its mask register and look at one data register a
 // cycle, in register order. Register VD + r holds field r >> DEMUL for the
 // segments from ((r mod 2^DEMUL) x 64) >> EEW on, so its tail and masked-off
-// bytes follow from two clipped compares and a 64-bit slice of the mask.
+// bytes follow from two clipped bounds and a 64-bit slice of the mask. The
+// bounds and the slice are registered before the byte mask is built.
 
 `include "ojv_defs.vh"
 module ojv_agu_lfill #(
@@ -70,6 +71,26 @@ module ojv_agu_lfill #(
   reg     [  VLEN-1:0] op_mask_reg;
   reg     [  VLEN-1:0] op_mask_next;
 
+  // One register's bounds and mask slice
+  reg                  cand_valid_reg;
+  reg                  cand_valid_next;
+  reg     [ TAG_W-1:0] cand_tag_reg;
+  reg     [ TAG_W-1:0] cand_tag_next;
+  reg     [PREG_W-1:0] cand_reg_reg;
+  reg     [PREG_W-1:0] cand_reg_next;
+  reg     [       1:0] cand_eew_reg;
+  reg     [       1:0] cand_eew_next;
+  reg                  cand_vta_reg;
+  reg                  cand_vta_next;
+  reg                  cand_vma_reg;
+  reg                  cand_vma_next;
+  reg     [       6:0] cand_tail_reg;
+  reg     [       6:0] cand_tail_next;
+  reg     [       6:0] cand_pre_reg;
+  reg     [       6:0] cand_pre_next;
+  reg     [ VLENB-1:0] cand_mask_reg;
+  reg     [ VLENB-1:0] cand_mask_next;
+
   // Fill register
   reg                  fill_valid_reg;
   reg                  fill_valid_next;
@@ -81,6 +102,7 @@ module ojv_agu_lfill #(
   reg     [ VLENB-1:0] fill_bmask_next;
 
   wire                 op_killed = kill_valid && kill_mask[op_tag_reg];
+  wire                 cand_killed = kill_valid && kill_mask[cand_tag_reg];
   wire                 fill_killed = kill_valid && kill_mask[fill_tag_reg];
   wire                 take = lf_valid && lf_ready;
 
@@ -94,10 +116,7 @@ module ojv_agu_lfill #(
   reg     [       6:0] pre_byte;
   reg     [ VLENB-1:0] mask_word;
   reg     [ VLENB-1:0] mask_slice;
-  reg     [ VLENB-1:0] seg_on;
-  reg     [ VLENB-1:0] agnostic;
   reg                  reg_last;
-  reg                  step;
 
   always @* begin
     case (op_demul_reg)
@@ -127,17 +146,28 @@ module ojv_agu_lfill #(
       pre_byte = pre_segs[6:0] << op_eew_reg;
     end
 
-    // Mask bits of our segments, one per byte
+    // Mask bits of our segments, from bit 0 of the slice
     mask_word  = op_mask_reg[seg_first[ELEM_W-1:6]*VLENB+:VLENB];
     mask_slice = mask_word >> seg_first[5:0];
-    for (b = 0; b < VLENB; b = b + 1) begin
-      seg_on[b] = mask_slice[b>>op_eew_reg];
-      agnostic[b] = (op_vta_reg && (b >= tail_byte)) ||
-          (op_vma_reg && !seg_on[b] && (b >= pre_byte) && (b < tail_byte));
-    end
+    reg_last   = (reg_idx_reg == op_last_reg);
+  end
 
-    reg_last = (reg_idx_reg == op_last_reg);
-    step = op_valid_reg && !op_killed && (!fill_valid_reg || fl_ready || fill_killed);
+  // Byte mask of the candidate
+  reg [VLENB-1:0] seg_on;
+  reg [VLENB-1:0] agnostic;
+  reg             fill_free;
+  reg             cand_move;
+  reg             step;
+
+  always @* begin
+    for (b = 0; b < VLENB; b = b + 1) begin
+      seg_on[b] = cand_mask_reg[b>>cand_eew_reg];
+      agnostic[b] = (cand_vta_reg && (b >= cand_tail_reg)) ||
+          (cand_vma_reg && !seg_on[b] && (b >= cand_pre_reg) && (b < cand_tail_reg));
+    end
+    fill_free = !fill_valid_reg || fl_ready || fill_killed;
+    cand_move = cand_valid_reg && !cand_killed && (fill_free || (agnostic == {VLENB{1'b0}}));
+    step = op_valid_reg && !op_killed && (!cand_valid_reg || cand_killed || cand_move);
   end
 
   // Next state
@@ -178,14 +208,35 @@ module ojv_agu_lfill #(
       op_mask_next = lf_mask;
     end
 
+    cand_valid_next = cand_valid_reg && !cand_killed && !cand_move;
+    cand_tag_next   = cand_tag_reg;
+    cand_reg_next   = cand_reg_reg;
+    cand_eew_next   = cand_eew_reg;
+    cand_vta_next   = cand_vta_reg;
+    cand_vma_next   = cand_vma_reg;
+    cand_tail_next  = cand_tail_reg;
+    cand_pre_next   = cand_pre_reg;
+    cand_mask_next  = cand_mask_reg;
+    if (step) begin
+      cand_valid_next = 1'b1;
+      cand_tag_next   = op_tag_reg;
+      cand_reg_next   = op_vd_reg + {{(PREG_W - 3) {1'b0}}, reg_idx_reg};
+      cand_eew_next   = op_eew_reg;
+      cand_vta_next   = op_vta_reg;
+      cand_vma_next   = op_vma_reg;
+      cand_tail_next  = tail_byte;
+      cand_pre_next   = pre_byte;
+      cand_mask_next  = mask_slice;
+    end
+
     fill_valid_next = fill_valid_reg && !fl_ready && !fill_killed;
     fill_tag_next   = fill_tag_reg;
     fill_reg_next   = fill_reg_reg;
     fill_bmask_next = fill_bmask_reg;
-    if (step && (agnostic != {VLENB{1'b0}})) begin
+    if (cand_move && (agnostic != {VLENB{1'b0}})) begin
       fill_valid_next = 1'b1;
-      fill_tag_next   = op_tag_reg;
-      fill_reg_next   = op_vd_reg + {{(PREG_W - 3) {1'b0}}, reg_idx_reg};
+      fill_tag_next   = cand_tag_reg;
+      fill_reg_next   = cand_reg_reg;
       fill_bmask_next = agnostic;
     end
   end
@@ -194,9 +245,11 @@ module ojv_agu_lfill #(
   always @(posedge clk) begin
     if (!rst_n) begin
       op_valid_reg   <= 1'b0;
+      cand_valid_reg <= 1'b0;
       fill_valid_reg <= 1'b0;
     end else begin
       op_valid_reg   <= op_valid_next;
+      cand_valid_reg <= cand_valid_next;
       fill_valid_reg <= fill_valid_next;
     end
   end
@@ -214,6 +267,14 @@ module ojv_agu_lfill #(
     op_evl_reg     <= op_evl_next;
     op_vstart_reg  <= op_vstart_next;
     op_mask_reg    <= op_mask_next;
+    cand_tag_reg   <= cand_tag_next;
+    cand_reg_reg   <= cand_reg_next;
+    cand_eew_reg   <= cand_eew_next;
+    cand_vta_reg   <= cand_vta_next;
+    cand_vma_reg   <= cand_vma_next;
+    cand_tail_reg  <= cand_tail_next;
+    cand_pre_reg   <= cand_pre_next;
+    cand_mask_reg  <= cand_mask_next;
     fill_tag_reg   <= fill_tag_next;
     fill_reg_reg   <= fill_reg_next;
     fill_bmask_reg <= fill_bmask_next;
@@ -221,10 +282,10 @@ module ojv_agu_lfill #(
 
   // Outputs
   assign lf_ready = rst_n && !op_valid_reg;
-  assign fl_valid = fill_valid_reg;
+  assign fl_valid = rst_n && fill_valid_reg;
   assign fl_tag   = fill_tag_reg;
   assign fl_reg   = fill_reg_reg;
   assign fl_bmask = fill_bmask_reg;
-  assign busy     = op_valid_reg || fill_valid_reg;
+  assign busy     = op_valid_reg || cand_valid_reg || fill_valid_reg;
 
 endmodule
