@@ -90,9 +90,6 @@ module ojv_agu_coal #(
   localparam [PTR_W-1:0] OPEN_RUN = 4'd1;
   localparam [CNT_W-1:0] LINE_FULL = NPC;
 
-  integer k;
-  integer s;
-  integer j;
 
   function hdr_killed;
     input kill_on;
@@ -202,7 +199,10 @@ module ojv_agu_coal #(
   reg [ELEM_W-1:0] piece_elem;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  always @* begin
+  always @* begin : unpack
+    integer k;
+    integer s;
+    integer j;
     for (k = 0; k < BEAT; k = k + 1) begin
       piece[k] = beat_pcs_reg[k*PC_W+:PC_W];
       line[k] = beat_line_reg[k*LINE_W+:LINE_W];
@@ -255,7 +255,9 @@ module ojv_agu_coal #(
   reg beat_done;
   reg beat_load;
 
-  always @* begin
+  always @* begin : place
+    integer k;
+    integer s;
     take = {BEAT{1'b0}};
     to_new = {BEAT{1'b0}};
     joins = {(NSLOT * 3) {1'b0}};
@@ -348,11 +350,14 @@ module ojv_agu_coal #(
   // Next state
   reg [VLENB-1:0] new_bmask;
   reg [PCS_W-1:0] new_pcs;
-  reg [SLOT_W-1:0] slot_idx;
+  reg [LINE_W-1:0] new_line;
   reg pop;
   reg out_free;
 
-  always @* begin
+  always @* begin : update
+    integer k;
+    integer s;
+    integer j;
     // Beat and skid
     beat_valid_next = beat_valid_reg && !beat_killed;
     beat_pend_next  = beat_pend_reg & ~take;
@@ -385,9 +390,13 @@ module ojv_agu_coal #(
     // New line contents
     new_bmask = {VLENB{1'b0}};
     new_pcs   = {PCS_W{1'b0}};
+    new_line  = {LINE_W{1'b0}};
     for (k = 0; k < BEAT; k = k + 1) begin
       if (take[k] && to_new[k]) begin
         new_bmask = new_bmask | piece_bmask[k];
+        if (to_pos[k] == {SLOT_W{1'b0}}) begin
+          new_line = line[k];
+        end
         for (j = 0; j < BEAT; j = j + 1) begin
           if (to_pos[k] == j[SLOT_W-1:0]) begin
             new_pcs[j*PC_W+:PC_W] = piece[k];
@@ -410,7 +419,7 @@ module ojv_agu_coal #(
     end
     win_next = opened ? piece_win[first_new] : win_reg;
 
-    // Slots
+    // Slots: every write has a fixed place, selected by compares
     slot_valid_next = slot_valid_reg & ~slot_killed;
     slot_last_next = slot_last_reg;
     slot_end_next = slot_end_reg;
@@ -424,27 +433,29 @@ module ojv_agu_coal #(
       for (k = 0; k < BEAT; k = k + 1) begin
         if (take[k] && !to_new[k] && (to_slot[k] == s[SLOT_W-1:0])) begin
           slot_bmask_next[s*VLENB+:VLENB] = slot_bmask_next[s*VLENB+:VLENB] | piece_bmask[k];
-          slot_pcs_next[(s*NPC+{29'd0, to_pos[k]})*PC_W+:PC_W] = piece[k];
+          for (j = 0; j < NPC; j = j + 1) begin
+            if (to_pos[k] == j[SLOT_W-1:0]) begin
+              slot_pcs_next[(s*NPC+j)*PC_W+:PC_W] = piece[k];
+            end
+          end
         end
       end
       if (mark_newest && (newest == s[SLOT_W-1:0])) begin
         slot_last_next[s] = 1'b1;
       end
-    end
-    slot_idx = tail_reg[SLOT_W-1:0];
-    if (opened || end_alloc) begin
-      slot_valid_next[slot_idx] = 1'b1;
-      slot_last_next[slot_idx] = end_now;
-      slot_end_next[slot_idx] = end_alloc;
-      slot_hdr_next[slot_idx*H_W+:H_W] = beat_hdr_reg;
-      slot_line_next[slot_idx*LINE_W+:LINE_W] = line[first_new];
-      slot_cnt_next[slot_idx*CNT_W+:CNT_W] = {1'b0, new_count};
-      slot_bmask_next[slot_idx*VLENB+:VLENB] = new_bmask;
-      slot_pcs_next[slot_idx*PCS_W+:PCS_W] = new_pcs;
+      if ((opened || end_alloc) && (tail_reg[SLOT_W-1:0] == s[SLOT_W-1:0])) begin
+        slot_valid_next[s] = 1'b1;
+        slot_last_next[s] = end_now;
+        slot_end_next[s] = end_alloc;
+        slot_hdr_next[s*H_W+:H_W] = beat_hdr_reg;
+        slot_line_next[s*LINE_W+:LINE_W] = new_line;
+        slot_cnt_next[s*CNT_W+:CNT_W] = {1'b0, new_count};
+        slot_bmask_next[s*VLENB+:VLENB] = new_bmask;
+        slot_pcs_next[s*PCS_W+:PCS_W] = new_pcs;
+      end
     end
 
     // Output register
-    slot_idx       = head_reg[SLOT_W-1:0];
     out_valid_next = out_valid_reg && !lq_ready && !out_killed;
     out_last_next  = out_last_reg;
     out_end_next   = out_end_reg;
@@ -453,13 +464,24 @@ module ojv_agu_coal #(
     out_bmask_next = out_bmask_reg;
     out_pcs_next   = out_pcs_reg;
     if (pop) begin
-      out_valid_next = slot_valid_reg[slot_idx] && !slot_killed[slot_idx];
-      out_last_next  = slot_last_reg[slot_idx];
-      out_end_next   = slot_end_reg[slot_idx];
-      out_hdr_next   = slot_hdr_reg[slot_idx*H_W+:H_W];
-      out_line_next  = slot_line_reg[slot_idx*LINE_W+:LINE_W];
-      out_bmask_next = slot_bmask_reg[slot_idx*VLENB+:VLENB];
-      out_pcs_next   = slot_pcs_reg[slot_idx*PCS_W+:PCS_W];
+      out_valid_next = 1'b0;
+      out_last_next  = 1'b0;
+      out_end_next   = 1'b0;
+      out_hdr_next   = {H_W{1'b0}};
+      out_line_next  = {LINE_W{1'b0}};
+      out_bmask_next = {VLENB{1'b0}};
+      out_pcs_next   = {PCS_W{1'b0}};
+      for (s = 0; s < NSLOT; s = s + 1) begin
+        if (head_reg[SLOT_W-1:0] == s[SLOT_W-1:0]) begin
+          out_valid_next = slot_valid_reg[s] && !slot_killed[s];
+          out_last_next  = slot_last_reg[s];
+          out_end_next   = slot_end_reg[s];
+          out_hdr_next   = slot_hdr_reg[s*H_W+:H_W];
+          out_line_next  = slot_line_reg[s*LINE_W+:LINE_W];
+          out_bmask_next = slot_bmask_reg[s*VLENB+:VLENB];
+          out_pcs_next   = slot_pcs_reg[s*PCS_W+:PCS_W];
+        end
+      end
     end
   end
 
