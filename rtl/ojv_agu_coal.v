@@ -231,22 +231,30 @@ module ojv_agu_coal #(
     end
   end
 
-  // Placement of the beat's pieces
+  // Placement of the beat's pieces. Each decision is taken from the hit matrix
+  // and from the one piece that opens a line, so the four pieces are placed in
+  // parallel rather than through a chain of each other's results.
+  reg [BEAT-1:0] pend;
+  reg [BEAT*NSLOT-1:0] join_old;
+  reg [BEAT*NSLOT-1:0] full_old;
+  reg [BEAT*NSLOT*2-1:0] earlier;
+  reg [BEAT-1:0] need;
   reg [BEAT-1:0] take;
   reg [BEAT-1:0] to_new;
   reg [SLOT_W-1:0] to_slot[0:BEAT-1];
   reg [SLOT_W-1:0] to_pos[0:BEAT-1];
   reg [NSLOT*3-1:0] joins;
   reg [2:0] new_count;
+  reg found;
   reg opened;
+  reg blocked;
   reg [1:0] first_new;
-  reg stop;
+  reg [NSLOT-1:0] full_first;
+  reg [SLOT_W-1:0] full_slot;
   reg [NSLOT-1:0] closing;
   reg [PTR_W-1:0] open_closed;
-  reg old_ok;
-  reg old_full;
-  reg [SLOT_W-1:0] old_slot;
-  reg [SLOT_W-1:0] full_slot;
+  reg [NSLOT-1:0] join_row;
+  reg [1:0] count;
   reg [CNT_W-1:0] fill_level;
   reg end_now;
   reg end_alloc;
@@ -258,78 +266,106 @@ module ojv_agu_coal #(
   always @* begin : place
     integer k;
     integer s;
+    integer j;
+
+    // Open lines with room, counting the beat's earlier pieces on each
+    for (k = 0; k < BEAT; k = k + 1) begin
+      pend[k] = work && beat_pend_reg[k];
+    end
+    for (k = 0; k < BEAT; k = k + 1) begin
+      for (s = 0; s < NSLOT; s = s + 1) begin
+        count = 2'd0;
+        for (j = 0; j < k; j = j + 1) begin
+          if (pend[j] && hit[j*NSLOT+s]) begin
+            count = count + 1'b1;
+          end
+        end
+        earlier[(k*NSLOT+s)*2+:2] = count;
+        fill_level = slot_cnt_reg[s*CNT_W+:CNT_W] + {2'd0, count};
+        join_old[k*NSLOT+s] = hit[k*NSLOT+s] && (fill_level < LINE_FULL);
+        full_old[k*NSLOT+s] = hit[k*NSLOT+s] && !(fill_level < LINE_FULL);
+      end
+      need[k] = pend[k] && (join_old[k*NSLOT+:NSLOT] == {NSLOT{1'b0}});
+    end
+
+    // The first piece without an open line opens one
+    found = 1'b0;
+    first_new = 2'd0;
+    for (k = BEAT - 1; k >= 0; k = k - 1) begin
+      if (need[k]) begin
+        found = 1'b1;
+        first_new = k[1:0];
+      end
+    end
+    opened = found && room;
+
+    // What closes before it opens
+    full_first = {NSLOT{1'b0}};
+    for (k = 0; k < BEAT; k = k + 1) begin
+      if (first_new == k[1:0]) begin
+        full_first = full_old[k*NSLOT+:NSLOT];
+      end
+    end
+    full_slot = {SLOT_W{1'b0}};
+    for (s = 0; s < NSLOT; s = s + 1) begin
+      if (full_first[s]) begin
+        full_slot = s[SLOT_W-1:0];
+      end
+    end
+    closing = {NSLOT{1'b0}};
+    open_closed = open_reg;
+    if (opened) begin
+      if (win_mode && (open_count != {PTR_W{1'b0}}) && (piece_win[first_new] != win_reg)) begin
+        closing = slot_open;
+        open_closed = tail_reg;
+      end else if (full_first != {NSLOT{1'b0}}) begin
+        for (s = 0; s < NSLOT; s = s + 1) begin
+          closing[s] = slot_open[s] && (slot_dist[s] <= slot_dist[full_slot]);
+        end
+        open_closed = open_reg + {1'b0, slot_dist[full_slot]} + 1'b1;
+      end else if (open_count == open_max) begin
+        closing[open_reg[SLOT_W-1:0]] = 1'b1;
+        open_closed = open_reg + 1'b1;
+      end
+    end
+
+    // Pieces after the opening join a line that stays open, or the new one;
+    // the first piece that can do neither waits for the next cycle
     take = {BEAT{1'b0}};
     to_new = {BEAT{1'b0}};
     joins = {(NSLOT * 3) {1'b0}};
     new_count = 3'd0;
-    opened = 1'b0;
-    first_new = 2'd0;
-    stop = 1'b0;
-    closing = {NSLOT{1'b0}};
-    open_closed = open_reg;
-    old_ok = 1'b0;
-    old_full = 1'b0;
-    old_slot = {SLOT_W{1'b0}};
-    full_slot = {SLOT_W{1'b0}};
-    fill_level = {CNT_W{1'b0}};
+    blocked = 1'b0;
     for (k = 0; k < BEAT; k = k + 1) begin
       to_slot[k] = {SLOT_W{1'b0}};
       to_pos[k]  = {SLOT_W{1'b0}};
-    end
-
-    for (k = 0; k < BEAT; k = k + 1) begin
-      if (work && beat_pend_reg[k] && !stop) begin
-        old_ok = 1'b0;
-        old_full = 1'b0;
-        old_slot = {SLOT_W{1'b0}};
-        full_slot = {SLOT_W{1'b0}};
-        for (s = 0; s < NSLOT; s = s + 1) begin
-          fill_level = slot_cnt_reg[s*CNT_W+:CNT_W] + {1'b0, joins[s*3+:3]};
-          if (hit[k*NSLOT+s] && !closing[s]) begin
-            if (fill_level < LINE_FULL) begin
-              old_ok   = 1'b1;
-              old_slot = s[SLOT_W-1:0];
-            end else begin
-              old_full  = 1'b1;
-              full_slot = s[SLOT_W-1:0];
-            end
-          end
-        end
-
-        if (old_ok) begin
-          // Join an open line
+      join_row   = join_old[k*NSLOT+:NSLOT];
+      if (found && (k[1:0] > first_new)) begin
+        join_row = join_row & ~closing;
+      end
+      if (pend[k] && !blocked) begin
+        if (found && (k[1:0] == first_new)) begin
+          take[k]   = opened;
+          to_new[k] = opened;
+        end else if (join_row != {NSLOT{1'b0}}) begin
           take[k] = 1'b1;
-          to_slot[k] = old_slot;
-          fill_level = slot_cnt_reg[old_slot*CNT_W+:CNT_W] + {1'b0, joins[old_slot*3+:3]};
-          to_pos[k] = fill_level[SLOT_W-1:0];
-          joins[old_slot*3+:3] = joins[old_slot*3+:3] + 1'b1;
-        end else if (opened && same_line[k*BEAT+{30'd0, first_new}]) begin
-          // Join the line opened this cycle
+        end else if (opened && (k[1:0] > first_new) && same_line[k*BEAT+{30'd0, first_new}]) begin
           take[k]   = 1'b1;
           to_new[k] = 1'b1;
-          to_pos[k] = new_count;
-          new_count = new_count + 1'b1;
-        end else if (!opened && room) begin
-          // Open a line, closing what must close first
-          take[k] = 1'b1;
-          to_new[k] = 1'b1;
-          opened = 1'b1;
-          first_new = k[1:0];
-          new_count = 3'd1;
-          if (win_mode && (open_count != {PTR_W{1'b0}}) && (piece_win[k] != win_reg)) begin
-            closing = slot_open;
-            open_closed = tail_reg;
-          end else if (old_full) begin
-            for (s = 0; s < NSLOT; s = s + 1) begin
-              closing[s] = slot_open[s] && (slot_dist[s] <= slot_dist[full_slot]);
-            end
-            open_closed = open_reg + {1'b0, slot_dist[full_slot]} + 1'b1;
-          end else if (open_count == open_max) begin
-            closing[open_reg[SLOT_W-1:0]] = 1'b1;
-            open_closed = open_reg + 1'b1;
+        end
+        blocked = !take[k];
+      end
+      if (take[k] && to_new[k]) begin
+        to_pos[k] = new_count;
+        new_count = new_count + 1'b1;
+      end else if (take[k]) begin
+        for (s = 0; s < NSLOT; s = s + 1) begin
+          if (join_row[s]) begin
+            to_slot[k] = s[SLOT_W-1:0];
+            fill_level = slot_cnt_reg[s*CNT_W+:CNT_W] + {2'd0, earlier[(k*NSLOT+s)*2+:2]};
+            to_pos[k] = fill_level[SLOT_W-1:0];
+            joins[s*3+:3] = joins[s*3+:3] + 1'b1;
           end
-        end else begin
-          stop = 1'b1;
         end
       end
     end
