@@ -90,9 +90,6 @@ module ojv_agu_coal #(
   localparam [PTR_W-1:0] OPEN_RUN = 4'd1;
   localparam [CNT_W-1:0] LINE_FULL = NPC;
 
-  integer k;
-  integer s;
-  integer j;
 
   function hdr_killed;
     input kill_on;
@@ -202,7 +199,10 @@ module ojv_agu_coal #(
   reg [ELEM_W-1:0] piece_elem;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  always @* begin
+  always @* begin : unpack
+    integer k;
+    integer s;
+    integer j;
     for (k = 0; k < BEAT; k = k + 1) begin
       piece[k] = beat_pcs_reg[k*PC_W+:PC_W];
       line[k] = beat_line_reg[k*LINE_W+:LINE_W];
@@ -231,22 +231,30 @@ module ojv_agu_coal #(
     end
   end
 
-  // Placement of the beat's pieces
+  // Placement of the beat's pieces. Each decision is taken from the hit matrix
+  // and from the one piece that opens a line, so the four pieces are placed in
+  // parallel rather than through a chain of each other's results.
+  reg [BEAT-1:0] pend;
+  reg [BEAT*NSLOT-1:0] join_old;
+  reg [BEAT*NSLOT-1:0] full_old;
+  reg [BEAT*NSLOT*2-1:0] earlier;
+  reg [BEAT-1:0] need;
   reg [BEAT-1:0] take;
   reg [BEAT-1:0] to_new;
   reg [SLOT_W-1:0] to_slot[0:BEAT-1];
   reg [SLOT_W-1:0] to_pos[0:BEAT-1];
   reg [NSLOT*3-1:0] joins;
   reg [2:0] new_count;
+  reg found;
   reg opened;
+  reg blocked;
   reg [1:0] first_new;
-  reg stop;
+  reg [NSLOT-1:0] full_first;
+  reg [SLOT_W-1:0] full_slot;
   reg [NSLOT-1:0] closing;
   reg [PTR_W-1:0] open_closed;
-  reg old_ok;
-  reg old_full;
-  reg [SLOT_W-1:0] old_slot;
-  reg [SLOT_W-1:0] full_slot;
+  reg [NSLOT-1:0] join_row;
+  reg [1:0] count;
   reg [CNT_W-1:0] fill_level;
   reg end_now;
   reg end_alloc;
@@ -255,79 +263,109 @@ module ojv_agu_coal #(
   reg beat_done;
   reg beat_load;
 
-  always @* begin
+  always @* begin : place
+    integer k;
+    integer s;
+    integer j;
+
+    // Open lines with room, counting the beat's earlier pieces on each
+    for (k = 0; k < BEAT; k = k + 1) begin
+      pend[k] = work && beat_pend_reg[k];
+    end
+    for (k = 0; k < BEAT; k = k + 1) begin
+      for (s = 0; s < NSLOT; s = s + 1) begin
+        count = 2'd0;
+        for (j = 0; j < k; j = j + 1) begin
+          if (pend[j] && hit[j*NSLOT+s]) begin
+            count = count + 1'b1;
+          end
+        end
+        earlier[(k*NSLOT+s)*2+:2] = count;
+        fill_level = slot_cnt_reg[s*CNT_W+:CNT_W] + {2'd0, count};
+        join_old[k*NSLOT+s] = hit[k*NSLOT+s] && (fill_level < LINE_FULL);
+        full_old[k*NSLOT+s] = hit[k*NSLOT+s] && !(fill_level < LINE_FULL);
+      end
+      need[k] = pend[k] && (join_old[k*NSLOT+:NSLOT] == {NSLOT{1'b0}});
+    end
+
+    // The first piece without an open line opens one
+    found = 1'b0;
+    first_new = 2'd0;
+    for (k = BEAT - 1; k >= 0; k = k - 1) begin
+      if (need[k]) begin
+        found = 1'b1;
+        first_new = k[1:0];
+      end
+    end
+    opened = found && room;
+
+    // What closes before it opens
+    full_first = {NSLOT{1'b0}};
+    for (k = 0; k < BEAT; k = k + 1) begin
+      if (first_new == k[1:0]) begin
+        full_first = full_old[k*NSLOT+:NSLOT];
+      end
+    end
+    full_slot = {SLOT_W{1'b0}};
+    for (s = 0; s < NSLOT; s = s + 1) begin
+      if (full_first[s]) begin
+        full_slot = s[SLOT_W-1:0];
+      end
+    end
+    closing = {NSLOT{1'b0}};
+    open_closed = open_reg;
+    if (opened) begin
+      if (win_mode && (open_count != {PTR_W{1'b0}}) && (piece_win[first_new] != win_reg)) begin
+        closing = slot_open;
+        open_closed = tail_reg;
+      end else if (full_first != {NSLOT{1'b0}}) begin
+        for (s = 0; s < NSLOT; s = s + 1) begin
+          closing[s] = slot_open[s] && (slot_dist[s] <= slot_dist[full_slot]);
+        end
+        open_closed = open_reg + {1'b0, slot_dist[full_slot]} + 1'b1;
+      end else if (open_count == open_max) begin
+        closing[open_reg[SLOT_W-1:0]] = 1'b1;
+        open_closed = open_reg + 1'b1;
+      end
+    end
+
+    // Pieces after the opening join a line that stays open, or the new one;
+    // the first piece that can do neither waits for the next cycle
     take = {BEAT{1'b0}};
     to_new = {BEAT{1'b0}};
     joins = {(NSLOT * 3) {1'b0}};
     new_count = 3'd0;
-    opened = 1'b0;
-    first_new = 2'd0;
-    stop = 1'b0;
-    closing = {NSLOT{1'b0}};
-    open_closed = open_reg;
-    old_ok = 1'b0;
-    old_full = 1'b0;
-    old_slot = {SLOT_W{1'b0}};
-    full_slot = {SLOT_W{1'b0}};
-    fill_level = {CNT_W{1'b0}};
+    blocked = 1'b0;
     for (k = 0; k < BEAT; k = k + 1) begin
       to_slot[k] = {SLOT_W{1'b0}};
       to_pos[k]  = {SLOT_W{1'b0}};
-    end
-
-    for (k = 0; k < BEAT; k = k + 1) begin
-      if (work && beat_pend_reg[k] && !stop) begin
-        old_ok = 1'b0;
-        old_full = 1'b0;
-        old_slot = {SLOT_W{1'b0}};
-        full_slot = {SLOT_W{1'b0}};
-        for (s = 0; s < NSLOT; s = s + 1) begin
-          fill_level = slot_cnt_reg[s*CNT_W+:CNT_W] + {1'b0, joins[s*3+:3]};
-          if (hit[k*NSLOT+s] && !closing[s]) begin
-            if (fill_level < LINE_FULL) begin
-              old_ok   = 1'b1;
-              old_slot = s[SLOT_W-1:0];
-            end else begin
-              old_full  = 1'b1;
-              full_slot = s[SLOT_W-1:0];
-            end
-          end
-        end
-
-        if (old_ok) begin
-          // Join an open line
+      join_row   = join_old[k*NSLOT+:NSLOT];
+      if (found && (k[1:0] > first_new)) begin
+        join_row = join_row & ~closing;
+      end
+      if (pend[k] && !blocked) begin
+        if (found && (k[1:0] == first_new)) begin
+          take[k]   = opened;
+          to_new[k] = opened;
+        end else if (join_row != {NSLOT{1'b0}}) begin
           take[k] = 1'b1;
-          to_slot[k] = old_slot;
-          fill_level = slot_cnt_reg[old_slot*CNT_W+:CNT_W] + {1'b0, joins[old_slot*3+:3]};
-          to_pos[k] = fill_level[SLOT_W-1:0];
-          joins[old_slot*3+:3] = joins[old_slot*3+:3] + 1'b1;
-        end else if (opened && same_line[k*BEAT+{30'd0, first_new}]) begin
-          // Join the line opened this cycle
+        end else if (opened && (k[1:0] > first_new) && same_line[k*BEAT+{30'd0, first_new}]) begin
           take[k]   = 1'b1;
           to_new[k] = 1'b1;
-          to_pos[k] = new_count;
-          new_count = new_count + 1'b1;
-        end else if (!opened && room) begin
-          // Open a line, closing what must close first
-          take[k] = 1'b1;
-          to_new[k] = 1'b1;
-          opened = 1'b1;
-          first_new = k[1:0];
-          new_count = 3'd1;
-          if (win_mode && (open_count != {PTR_W{1'b0}}) && (piece_win[k] != win_reg)) begin
-            closing = slot_open;
-            open_closed = tail_reg;
-          end else if (old_full) begin
-            for (s = 0; s < NSLOT; s = s + 1) begin
-              closing[s] = slot_open[s] && (slot_dist[s] <= slot_dist[full_slot]);
-            end
-            open_closed = open_reg + {1'b0, slot_dist[full_slot]} + 1'b1;
-          end else if (open_count == open_max) begin
-            closing[open_reg[SLOT_W-1:0]] = 1'b1;
-            open_closed = open_reg + 1'b1;
+        end
+        blocked = !take[k];
+      end
+      if (take[k] && to_new[k]) begin
+        to_pos[k] = new_count;
+        new_count = new_count + 1'b1;
+      end else if (take[k]) begin
+        for (s = 0; s < NSLOT; s = s + 1) begin
+          if (join_row[s]) begin
+            to_slot[k] = s[SLOT_W-1:0];
+            fill_level = slot_cnt_reg[s*CNT_W+:CNT_W] + {2'd0, earlier[(k*NSLOT+s)*2+:2]};
+            to_pos[k] = fill_level[SLOT_W-1:0];
+            joins[s*3+:3] = joins[s*3+:3] + 1'b1;
           end
-        end else begin
-          stop = 1'b1;
         end
       end
     end
@@ -348,11 +386,14 @@ module ojv_agu_coal #(
   // Next state
   reg [VLENB-1:0] new_bmask;
   reg [PCS_W-1:0] new_pcs;
-  reg [SLOT_W-1:0] slot_idx;
+  reg [LINE_W-1:0] new_line;
   reg pop;
   reg out_free;
 
-  always @* begin
+  always @* begin : update
+    integer k;
+    integer s;
+    integer j;
     // Beat and skid
     beat_valid_next = beat_valid_reg && !beat_killed;
     beat_pend_next  = beat_pend_reg & ~take;
@@ -385,9 +426,13 @@ module ojv_agu_coal #(
     // New line contents
     new_bmask = {VLENB{1'b0}};
     new_pcs   = {PCS_W{1'b0}};
+    new_line  = {LINE_W{1'b0}};
     for (k = 0; k < BEAT; k = k + 1) begin
       if (take[k] && to_new[k]) begin
         new_bmask = new_bmask | piece_bmask[k];
+        if (to_pos[k] == {SLOT_W{1'b0}}) begin
+          new_line = line[k];
+        end
         for (j = 0; j < BEAT; j = j + 1) begin
           if (to_pos[k] == j[SLOT_W-1:0]) begin
             new_pcs[j*PC_W+:PC_W] = piece[k];
@@ -410,7 +455,7 @@ module ojv_agu_coal #(
     end
     win_next = opened ? piece_win[first_new] : win_reg;
 
-    // Slots
+    // Slots: every write has a fixed place, selected by compares
     slot_valid_next = slot_valid_reg & ~slot_killed;
     slot_last_next = slot_last_reg;
     slot_end_next = slot_end_reg;
@@ -424,27 +469,29 @@ module ojv_agu_coal #(
       for (k = 0; k < BEAT; k = k + 1) begin
         if (take[k] && !to_new[k] && (to_slot[k] == s[SLOT_W-1:0])) begin
           slot_bmask_next[s*VLENB+:VLENB] = slot_bmask_next[s*VLENB+:VLENB] | piece_bmask[k];
-          slot_pcs_next[(s*NPC+{29'd0, to_pos[k]})*PC_W+:PC_W] = piece[k];
+          for (j = 0; j < NPC; j = j + 1) begin
+            if (to_pos[k] == j[SLOT_W-1:0]) begin
+              slot_pcs_next[(s*NPC+j)*PC_W+:PC_W] = piece[k];
+            end
+          end
         end
       end
       if (mark_newest && (newest == s[SLOT_W-1:0])) begin
         slot_last_next[s] = 1'b1;
       end
-    end
-    slot_idx = tail_reg[SLOT_W-1:0];
-    if (opened || end_alloc) begin
-      slot_valid_next[slot_idx] = 1'b1;
-      slot_last_next[slot_idx] = end_now;
-      slot_end_next[slot_idx] = end_alloc;
-      slot_hdr_next[slot_idx*H_W+:H_W] = beat_hdr_reg;
-      slot_line_next[slot_idx*LINE_W+:LINE_W] = line[first_new];
-      slot_cnt_next[slot_idx*CNT_W+:CNT_W] = {1'b0, new_count};
-      slot_bmask_next[slot_idx*VLENB+:VLENB] = new_bmask;
-      slot_pcs_next[slot_idx*PCS_W+:PCS_W] = new_pcs;
+      if ((opened || end_alloc) && (tail_reg[SLOT_W-1:0] == s[SLOT_W-1:0])) begin
+        slot_valid_next[s] = 1'b1;
+        slot_last_next[s] = end_now;
+        slot_end_next[s] = end_alloc;
+        slot_hdr_next[s*H_W+:H_W] = beat_hdr_reg;
+        slot_line_next[s*LINE_W+:LINE_W] = new_line;
+        slot_cnt_next[s*CNT_W+:CNT_W] = {1'b0, new_count};
+        slot_bmask_next[s*VLENB+:VLENB] = new_bmask;
+        slot_pcs_next[s*PCS_W+:PCS_W] = new_pcs;
+      end
     end
 
     // Output register
-    slot_idx       = head_reg[SLOT_W-1:0];
     out_valid_next = out_valid_reg && !lq_ready && !out_killed;
     out_last_next  = out_last_reg;
     out_end_next   = out_end_reg;
@@ -453,13 +500,24 @@ module ojv_agu_coal #(
     out_bmask_next = out_bmask_reg;
     out_pcs_next   = out_pcs_reg;
     if (pop) begin
-      out_valid_next = slot_valid_reg[slot_idx] && !slot_killed[slot_idx];
-      out_last_next  = slot_last_reg[slot_idx];
-      out_end_next   = slot_end_reg[slot_idx];
-      out_hdr_next   = slot_hdr_reg[slot_idx*H_W+:H_W];
-      out_line_next  = slot_line_reg[slot_idx*LINE_W+:LINE_W];
-      out_bmask_next = slot_bmask_reg[slot_idx*VLENB+:VLENB];
-      out_pcs_next   = slot_pcs_reg[slot_idx*PCS_W+:PCS_W];
+      out_valid_next = 1'b0;
+      out_last_next  = 1'b0;
+      out_end_next   = 1'b0;
+      out_hdr_next   = {H_W{1'b0}};
+      out_line_next  = {LINE_W{1'b0}};
+      out_bmask_next = {VLENB{1'b0}};
+      out_pcs_next   = {PCS_W{1'b0}};
+      for (s = 0; s < NSLOT; s = s + 1) begin
+        if (head_reg[SLOT_W-1:0] == s[SLOT_W-1:0]) begin
+          out_valid_next = slot_valid_reg[s] && !slot_killed[s];
+          out_last_next  = slot_last_reg[s];
+          out_end_next   = slot_end_reg[s];
+          out_hdr_next   = slot_hdr_reg[s*H_W+:H_W];
+          out_line_next  = slot_line_reg[s*LINE_W+:LINE_W];
+          out_bmask_next = slot_bmask_reg[s*VLENB+:VLENB];
+          out_pcs_next   = slot_pcs_reg[s*PCS_W+:PCS_W];
+        end
+      end
     end
   end
 
@@ -522,7 +580,7 @@ module ojv_agu_coal #(
 
   // Outputs
   assign ps_ready = rst_n && !skid_valid_reg;
-  assign lq_valid = out_valid_reg;
+  assign lq_valid = rst_n && out_valid_reg;
   assign lq_kind   = out_hdr_reg[H_STORE] ?
       (out_end_reg ? `OJV_ITEM_STORE_END : `OJV_ITEM_STORE) :
       (out_end_reg ? `OJV_ITEM_LOAD_END : `OJV_ITEM_LOAD);
