@@ -82,7 +82,7 @@ Second review
      - ``vluxei64.v v8, (x10), v8`` traps at element 3 after elements 4 to 7 were written, so the resumed instruction reads loaded data as indices.
      - wrong result
      - Vector issue passes the previous physical destination group on ``s_disp_vdold`` and keeps it until commit. Before an indexed load reports a trap at e, wb restores the destination elements at and above e from that group.
-     - planned with the indexed ops (gather with vd equal to vs2, trapping at element 3, then resumed)
+     - rtrk unit testbench: list loads through rtrk and wb that trap on a read error get their destination at and above the trap element back from the old group before the trap is reported, also with kills and tag reuse around them. The top-level gather with vd equal to vs2, trapping at element 3 and resumed, is planned with the element engine.
    * - S3
      - A committed strided store is translated again at perform time; after an eviction and a page-table change the new walk faults or returns another frame.
      - data corruption
@@ -92,7 +92,7 @@ Second review
      - An ordered indexed store writes data to line A and a flag to line B; the two writes have different AXI IDs and may be performed in either order.
      - ordering
      - For ordered indexed ops each line is issued only after the previous line's R or B has arrived.
-     - planned with the indexed ops (ordered scatter with a delayed first B; the second AW must wait)
+     - read side: rtrk unit tests ``ordered_chain`` and ``ordered_kill`` (each ordered AR waits for the previous ordered beat, also when that read was killed) and the ``life`` proof. The ordered scatter with a delayed first B is planned with the indexed stores.
    * - S5
      - A killed load's TLB request is still outstanding when a fence is accepted; the late reply refills the page cache with a translation from before the fence.
      - data corruption

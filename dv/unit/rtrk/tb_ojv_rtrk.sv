@@ -134,6 +134,11 @@ module tb_ojv_rtrk;
     else begin
       failed++;
       if (failed <= 20) $display("FAIL @%0t: %s", $time, what);
+      // Stop early so that a broken design does not run to the time limit
+      if (failed == 20) begin
+        $display("%0d passed, %0d failed", passed, failed);
+        $fatal(1, "tb_ojv_rtrk: too many failures");
+      end
     end
   endtask
 
@@ -449,11 +454,13 @@ module tb_ojv_rtrk;
   longint last_move = 0;
 
   always @(posedge clk) begin
-    if (!rst_n || pair_start || (ld_valid && ld_ready) || (m_axi_arvalid && m_axi_arready) || m_axi_rvalid ||
+    // Lines accepted alone are no progress: kills let the input buffer turn
+    // over while no read is issued
+    if (!rst_n || pair_start || (m_axi_arvalid && m_axi_arready) || m_axi_rvalid ||
         (rb_valid && rb_ready) || rid_free_valid) begin
       last_move <= cycle;
     end else if (cycle - last_move > STALL_LIMIT) begin
-      $display("FAIL @%0t: no load line, AR, beat or free for %0d cycles", $time, STALL_LIMIT);
+      $display("FAIL @%0t: no AR, beat or free for %0d cycles", $time, STALL_LIMIT);
       $display("%0d passed, %0d failed", passed, failed + 1);
       $fatal(1, "tb_ojv_rtrk stalled");
     end
@@ -982,6 +989,10 @@ module tb_ojv_rtrk_wb (
     else begin
       failed++;
       if (failed <= 20) $display("FAIL @%0t: %s", $time, what);
+      if (failed == 20) begin
+        $display("%0d passed, %0d failed", passed, failed);
+        $fatal(1, "tb_ojv_rtrk_wb: too many failures");
+      end
     end
   endtask
 
@@ -1048,6 +1059,9 @@ module tb_ojv_rtrk_wb (
   int                ops_restored = 0;
   int                ops_killed = 0;
   int                multi_cycle_lines = 0;
+  int                restore_kills = 0;
+  int                reused_tags = 0;
+  bit                killed_tag            [NTAGS];
   int                p_kill = 0;
   int                p_err = 0;
   int                p_cpl_ready = 80;
@@ -1375,6 +1389,20 @@ module tb_ojv_rtrk_wb (
     cpl_ready <= ($urandom_range(0, 99) < p_cpl_ready);
   end
 
+  // Cycle watchdog of the list runs
+  longint last_move = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n || (ld_valid && ld_ready) || m_vrfw_valid || cpl_valid || m_axi_rvalid ||
+        wbe_end_valid) begin
+      last_move <= cycle;
+    end else if (cycle - last_move > 5000) begin
+      $display("FAIL @%0t: list runs made no progress for 5000 cycles", $time);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "tb_ojv_rtrk_wb stalled");
+    end
+  end
+
   // Kill one op: the stream, the fills and the restore of its tag stop
   task automatic kill_op(input op_c o);
     @(negedge clk);
@@ -1382,6 +1410,8 @@ module tb_ojv_rtrk_wb (
     kill_mask  = NTAGS'(1) << o.tag;
     o.killed   = 1'b1;
     ops_killed++;
+    if (u_wb.u_rest.busy_reg && int'(u_wb.u_rest.tag_reg) == o.tag) restore_kills++;
+    killed_tag[o.tag] = 1'b1;
     for (int k = fill_q.size() - 1; k >= 0; k--) if (fill_q[k].tag == o.tag) fill_q.delete(k);
     if (rs_op == o) rs_op = null;
     by_tag[o.tag] = null;
@@ -1486,6 +1516,8 @@ module tb_ojv_rtrk_wb (
       );
       o.vdold = 64 + (k % 16) * 4;
       by_tag[t] = o;
+      if (killed_tag[t]) reused_tags++;
+      killed_tag[t] = 1'b0;
       for (int r = 0; r < o.nregs; r++) owner[o.vd+r] = o;
       op_q.push_back(o);
       stream_op(o);
@@ -1493,6 +1525,12 @@ module tb_ojv_rtrk_wb (
       if (p_kill > 0 && $urandom_range(0, 99) < p_kill / 10) begin
         op_c v;
         v = by_tag[$urandom_range(0, TAG_POOL-1)];
+        if (v != null && !v.killed) kill_op(v);
+      end
+      // A kill of the op in the restore slot, before or after its request
+      if (p_kill > 0 && u_wb.u_rest.busy_reg && $urandom_range(0, 2) == 0) begin
+        op_c v;
+        v = by_tag[u_wb.u_rest.tag_reg];
         if (v != null && !v.killed) kill_op(v);
       end
     end
@@ -1514,7 +1552,10 @@ module tb_ojv_rtrk_wb (
       vrf[r]   = rand_line();
       owner[r] = null;
     end
-    for (int t = 0; t < NTAGS; t++) by_tag[t] = null;
+    for (int t = 0; t < NTAGS; t++) begin
+      by_tag[t]     = null;
+      killed_tag[t] = 1'b0;
+    end
     wait (start);
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
@@ -1537,10 +1578,13 @@ module tb_ojv_rtrk_wb (
     run_ops(40, 128, 1);
 
     $display(
-        "list ops: %0d completed, %0d trapped, %0d restored, %0d killed, %0d lines of several writes",
-        ops_done, ops_trapped, ops_restored, ops_killed, multi_cycle_lines);
-    check(ops_restored > 10 && ops_killed > 10 && multi_cycle_lines > 50,
-          "list runs reached restores, kills and multi-write lines");
+        "list ops: %0d completed, %0d trapped, %0d restored, %0d killed (%0d in a restore), %0d tags reused after a kill, %0d lines of several writes",
+        ops_done, ops_trapped, ops_restored, ops_killed, restore_kills, reused_tags,
+        multi_cycle_lines);
+    check(
+        ops_restored > 10 && ops_killed > 10 && restore_kills > 0 && reused_tags > 10 &&
+          multi_cycle_lines > 50,
+        "list runs reached restores, kills and multi-write lines");
     done = 1'b1;
   end
 
