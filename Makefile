@@ -41,11 +41,13 @@ test-unit:
 
 test-top:
 	bash dv/run_tests.sh
+	bash dv/run_tests.sh --macros
 
 -include model/model.mk
 -include formal/formal.mk
 -include dv/coverage.mk
 -include dv/mutants/mutants.mk
+-include syn/synth.mk
 
 clean:
 	rm -rf $(BUILD)

@@ -44,6 +44,8 @@ Op record
      - data registers of the op: EMUL x nf, 1 to 8
    * - ``NIMG``
      - operand images a store needs: index registers plus one if masked
+   * - ``PGRES``
+     - page-list entries a list store reserves (see List stores), 0 for other ops
 
 The byte range of a contiguous op (unit-stride, whole register, mask) runs from ``start = BASE + (VSTART << EEW)`` to ``end = BASE + (EVL << EEW)``, exclusive. It is at most 512 bytes, so it touches at most two pages. Page 0 is the page of ``start`` and page 1 is the page of ``end - 1`` when that differs. ``split`` is the first element with a byte on page 1, ``(page1_address - BASE) >> EEW``, or ``EVL`` when there is no page 1.
 
@@ -151,6 +153,17 @@ Agnostic fills of list loads are produced by the element engine in the same form
 Inside the AGU, the element engine (``ojv_agu_elem``) hands pieces to the coalescer (``ojv_agu_coal``) on a *piece stream*, one beat per cycle with ``ps_valid``/``ps_ready``. A beat carries the pass header (``ps_ent``, ``ps_tag``, ``ps_kind`` = ``OJV_ITEM_LOAD`` or ``OJV_ITEM_STORE``, ``ps_fof``, ``ps_ord``, ``ps_window`` for unordered indexed coalescing, ``ps_reg`` = ``VD``) and up to four pieces in walk order, each with its valid bit in ``ps_pvalid``, its line address (virtual address bits 63 to 6) in ``ps_line`` and its fields in ``ps_piece``. ``ps_last`` marks the pass's last beat, which may carry no piece. The engine sends ``ps_last`` only after every fill of the pass has been accepted by ``wb``. The coalescer turns a pass's beats into line items and sends exactly one item with ``lq_last`` per pass: its last line, or an end item when no line is left. Both stop at once for a killed entry or tag. After an ``abort`` from ``xlat`` the engine stops walking and sends a ``ps_last`` beat with no piece; the coalescer may drop the pass's open lines, because each of them holds only elements above the faulting one.
 
 The AGU top runs one pass at a time. A pass is taken by the contiguous engine or the element engine according to its op, and it is not started while the other engine still has items of an earlier pass to send, so the items of one pass stay consecutive on the line stream.
+
+List stores
+-----------
+
+A list store is admitted with its data slots (``NREGS``), its operand images (``NIMG`` = index registers plus one if masked; the index group has ``2^IEMUL`` registers) and ``PGRES`` entries of the page list, ``NREGS << (7 - EEW)`` (twice the field elements that the data group can hold, so at most 1,024), which ``disp`` puts into the op record. A store's check pass writes at most one entry per piece, and a field element has at most two pieces, so the reservation always suffices. ``st`` captures the data group through port B and the mask and index registers through port A as for other stores.
+
+*Check pass.* When capture has ended, ``ord`` names a check pass (``OJV_PASS_CHECK``). The element engine walks the store from its images (``img_rd_*``: the mask at image 0 when masked, then ``VS2`` onward) and sends the same line items as its perform pass would, with ``lq_check`` set and no data. ``xlat`` translates each with store permission and sends nothing to ``st``. It writes the physical page of the pass's first item, and of every later item whose virtual page differs from the previous item's, to the next page-list entry of the store. The first fault binds to the faulting item's ``lq_elem``; ``xlat`` then drops the pass's later items and raises ``abort``. At the pass's last item ``xlat`` reports ``pchk_valid`` with ``pchk_ent``, ``pchk_fault``, ``pchk_elem`` and ``pchk_cause`` (15 or 7) to ``ord``, which completes the store when capture and check have both ended. List stores are wide in ``ord``.
+
+*Perform pass.* After commit, ``ord`` names the perform pass with ``nxt_limit`` the trap element (else ``EVL``). The engine walks the images again and sends line items without ``lq_check``. Its line items are a prefix of the check pass's items in the same order, because items leave the coalescer in order of their lowest element and the limit removes only elements at and above the fault. ``xlat`` takes each item's physical page from the page list without translating, advancing to the next entry whenever the virtual page changes, exactly as the check pass wrote them. The page list is a circular RAM of 1,024 entries; reservations are made in admission order, freed in the same order when the perform pass's last item leaves ``xlat``, and a kill returns the reservations of the killed stores, which are always the youngest.
+
+*Assembly.* ``st`` builds each list line from its pieces: piece bytes come from data slot ``REL`` of the store at register bytes ``RBY`` onward and go to line bytes ``OFF`` onward, in piece order so that a later piece overwrites an earlier one on a common byte, and ``sl_bmask`` gives ``WSTRB``. A line that needs several slots reads them one per cycle. A list store frees its slots and images when its perform pass ends, or when it is killed.
 
 Destination restore of indexed loads
 ------------------------------------
