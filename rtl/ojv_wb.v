@@ -3,10 +3,10 @@
 // We pop read IDs in arrival order, read the slot and descriptor, rotate the
 // line into register byte order and write it with byte enables. The part of a
 // misaligned line that belongs to its own register waits in a carry register
-// so the next line of the same op can complete that register in one write;
-// element-list lines are placed piece by piece instead (ojv_wb_list). Per-tag
-// counters track lines and pass end; a tag is queued for completion on the
-// event that makes it ready, never found by a search over all tags, and a
+// so the next line of the same op can complete that register in one write.
+// Element-list lines are placed piece by piece instead (ojv_wb_list). Per-tag
+// counters track lines and pass end, and a tag is queued for completion on
+// the event that makes it ready, never found by a search over all tags. A
 // trapping indexed load has its destination restored first (ojv_wb_rest).
 `include "ojv_defs.vh"
 
@@ -707,9 +707,9 @@ module ojv_wb #(
   assign head_elem = err_elem_reg[head_tag*ELEM_W+:ELEM_W];
   assign head_trim = head_err && fof_reg[head_tag] && (head_elem != {ELEM_W{1'b0}});
 
-  // A trapping indexed load goes to the restore slot instead of the output;
-  // its trap leaves from there once the restore fills are written. A second
-  // one waits at the head while the slot is busy.
+  // A trapping indexed load goes to the restore slot instead of the output,
+  // and its trap leaves from there once the restore fills are written. A
+  // second one waits at the head while the slot is busy.
   assign head_restore = head_ok && head_err && !head_trim && head_indexed;
   assign rs_take = rs_finish && out_open;
   assign pop_go = head_valid && out_open && !rs_finish && !(head_restore && rs_busy);

@@ -90,9 +90,9 @@ module ojv_wb_list #(
   assign w_any = found;
   assign w_rel = target;
 
-  // Each piece moves line bytes OFF.. to register bytes RBY..; the rotation
-  // is done for all four whether selected or not, to keep it off the
-  // selection path
+  // Line bytes OFF onward go to register bytes RBY onward. We rotate all four
+  // pieces whether they are selected or not, which keeps the rotators off
+  // the selection path.
   wire [VLEN-1:0] rot_data[0:GROUP-1];
   wire [VLENB-1:0] span[0:GROUP-1];
   wire [2*VLEN-1:0] rot_wide[0:GROUP-1];
@@ -138,8 +138,7 @@ module ojv_wb_list #(
     end
   end
 
-  // Upper halves of the rotators and spans only feed the lower ones; the
-  // other piece fields are wb's business
+  // The upper halves of the rotators and spans only feed the lower ones
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_ok;
   assign unused_ok = (|rot_wide[0][2*VLEN-1:VLEN]) ^ (|rot_wide[1][2*VLEN-1:VLEN]) ^

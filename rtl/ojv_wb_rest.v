@@ -21,7 +21,7 @@ module ojv_wb_rest (
     input wire [            1:0] ri_demul,
     input wire [            3:0] ri_nregs,
 
-    // Indexed-load flag of the completion head; the tag forgets it when its
+    // Indexed-load flag of the completion head, cleared when the tag's
     // completion is taken
     input  wire [`OJV_TAG_W-1:0] head_tag,
     output wire                  head_indexed,
