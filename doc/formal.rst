@@ -93,30 +93,30 @@ The results below are from one ``make formal`` run limited to three cores of a s
    * - ``life``
      - abc bmc3
      - 15
-     - 56 s
+     - 42 s
      - pass
    * - ``kill``
      - abc bmc3
      - 14
-     - 99 s
+     - 79 s
      - pass
    * - ``cpl``
      - abc bmc3
      - 12
-     - 50 s
+     - 34 s
      - pass
    * - ``bytes``
      - abc bmc3
      - 12
-     - 55 s
+     - 43 s
      - pass
    * - ``progress``
      - abc bmc3
      - 26
-     - 48 s
+     - 31 s
      - pass
 
-The whole run took 100 seconds. Each further cycle of depth costs roughly three to eight times the one before. Before list lines and ordered reads were added, ``cpl`` and ``bytes`` did not finish at depth 13 in the two minutes we gave them, and one more cycle of ``life``, ``kill`` and ``progress`` took about three minutes each while the machine was busy; the deeper runs have not been repeated since.
+The whole run took 80 seconds. In another run on the same three cores, which also ran a synthesis job of ours while the machine was heavily loaded by other jobs, ``kill`` reached only step 12 before the 290-second limit and the target failed, so the limit leaves little margin on a busy machine. Each further cycle of depth costs roughly three to eight times the one before. Before list lines and ordered reads were added, ``cpl`` and ``bytes`` did not finish at depth 13 in the two minutes we gave them, and one more cycle of ``life``, ``kill`` and ``progress`` took about three minutes each while the machine was busy; the deeper runs have not been repeated since.
 
 No proof is unbounded. The ``_pdr`` tasks of ``formal/ojv_rtrk_wb.sby`` run the same properties in abc pdr. ``life``, ``kill``, ``cpl`` and ``progress`` ran to the 290-second limit without converging (``bytes`` was not tried), so they are not part of ``make formal``. ``smtbmc`` with yices, bitwuzla or boolector reached fewer steps than ``abc bmc3`` in the same time. A line accepted in the first cycle after reset completes at the earliest in cycle 10, so ``cpl`` and ``bytes`` cover passes of one or two lines with kills and other tags' traffic around them. ``life`` is deep enough for all four IDs to be used and a freed one to be issued again.
 
