@@ -82,7 +82,7 @@ Second review
      - ``vluxei64.v v8, (x10), v8`` traps at element 3 after elements 4 to 7 were written, so the resumed instruction reads loaded data as indices.
      - wrong result
      - Vector issue passes the previous physical destination group on ``s_disp_vdold`` and keeps it until commit. Before an indexed load reports a trap at e, wb restores the destination elements at and above e from that group.
-     - ``gather_trap_vd_is_vs2`` (trap at element 3, then resumed), passing; the reference model requires the restored values above every indexed-load trap
+     - ``gather_trap_vd_is_vs2`` (trap at element 3, then resumed), passing; the rtrk unit testbench also sends list loads that trap on a read error through rtrk and wb, with kills and tag reuse around their restores. The reference model requires the restored values above every indexed-load trap.
    * - S3
      - A committed strided store is translated again at perform time; after an eviction and a page-table change the new walk faults or returns another frame.
      - data corruption
@@ -92,7 +92,7 @@ Second review
      - An ordered indexed store writes data to line A and a flag to line B; the two writes have different AXI IDs and may be performed in either order.
      - ordering
      - For ordered indexed ops each line is issued only after the previous line's R or B has arrived.
-     - ``ordered_scatter_b_wait`` (first B held, each AW after the B before) and ``ordered_gather_no_overtake`` (first R held, each AR after the R before); the scatter test is a known issue until scatters are built, the gather test passes
+     - ``ordered_gather_no_overtake`` (first R held, each AR after the R before), passing, and the rtrk unit tests ``ordered_chain`` and ``ordered_kill`` and the ``life`` proof on the read side; ``ordered_scatter_b_wait`` (first B held, each AW after the B before) is a known issue until scatters are built
    * - S5
      - A killed load's TLB request is still outstanding when a fence is accepted; the late reply refills the page cache with a translation from before the fence.
      - data corruption
