@@ -170,7 +170,7 @@ Unit testbenches: ``dv/unit/agu`` (line walk, fills, active bytes, abort, kill, 
 Gather-model cases
 ------------------
 
-Every case that the gather model met (see Protocol models, cases G1 to G11) is a directed test at the ports of ``ojv_lsu``. Completions and register values are checked against the reference model as in every other test. The timing rules of each case are checked from the AR, R, AW and B handshakes and the VRF, completion and kill events that the testbench logs. Case G4 is ``load_fault_at_check_then_mapped`` above, and the list-op tests above cover G2, G5, G6, G8, G10 and G11 a second time with other timing. Every test below except ``pm_g3_checked_fault_only_active`` uses list ops, so it is a known issue until they are built. On the current RTL each of them stops at its first list op, which completes as an illegal instruction. ``pm_g3_checked_fault_only_active`` passes.
+Every case that the gather model met (see Protocol models, cases G1 to G11) is a directed test at the ports of ``ojv_lsu``. Completions and register values are checked against the reference model as in every other test. The timing rules of each case are checked from the AR, R, AW and B handshakes and the VRF, completion and kill events that the testbench logs. Case G4 is ``load_fault_at_check_then_mapped`` above, and the list-op tests above cover G2, G5, G6, G8, G10 and G11 a second time with other timing. All of them pass except ``pm_g1_ordered_timeout_next_ar``, which also needs the read watchdog and is a known issue until it is built.
 
 .. list-table::
    :header-rows: 1

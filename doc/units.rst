@@ -190,7 +190,7 @@ Groups start at a multiple of their segment count, so the first group of a pass 
 
 The address pipe has three stages (the lane operand add, the field offset add, and the line cut) and a beat register. A group without a split element leaves as one beat with lane k in piece k. A group with a split element leaves as two beats: lanes 0 and 1 with their second pieces (``{lane 0, lane 0 second piece, lane 1, lane 1 second piece}``), then lanes 2 and 3. So a beat can have gaps in ``ps_pvalid``; an unused piece and its ``ps_line`` field are all zero. A beat other than the pass's last always has a piece.
 
-The fill generator is offered an op when the entry's mask has landed and the generator is not busy, so a busy generator always works on the op that started last, and the beat with ``ps_last`` waits while the generator is busy with its pass. ``ri_valid`` for an indexed load is sent in the cycle after the op enters the walker.
+The fill generator is offered an op as soon as the entry's mask has landed. It scans one op at a time but can take the next op while the previous op's last fill still waits for ``wb``, so the beat with ``ps_last`` waits while the generator is busy and its latest op is this pass, and while a fill with this pass's tag sits at the generator's output. ``ri_valid`` for an indexed load is sent in the cycle after the op enters the walker.
 
 Coalescer
 ~~~~~~~~~

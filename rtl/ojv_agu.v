@@ -342,6 +342,8 @@ module ojv_agu #(
       .lf_rec      (lf_rec),
       .lf_mask     (lf_mask),
       .lf_busy     (lf_busy),
+      .lf_fl_valid (lf_fl_valid),
+      .lf_fl_tag   (lf_fl_tag),
       .ri_valid    (ri_valid),
       .ri_tag      (ri_tag),
       .ri_vd       (ri_vd),

@@ -36,11 +36,13 @@ module ojv_agu_elem #(
     input  wire [       VLEN-1:0] pa_rsp_data,
 
     // Fill generator
-    output wire                 lf_valid,
-    input  wire                 lf_ready,
-    output wire [`OJV_OP_W-1:0] lf_rec,
-    output wire [     VLEN-1:0] lf_mask,
-    input  wire                 lf_busy,
+    output wire                  lf_valid,
+    input  wire                  lf_ready,
+    output wire [ `OJV_OP_W-1:0] lf_rec,
+    output wire [      VLEN-1:0] lf_mask,
+    input  wire                  lf_busy,
+    input  wire                  lf_fl_valid,
+    input  wire [`OJV_TAG_W-1:0] lf_fl_tag,
 
     // Destination info of indexed loads for wb
     output wire                   ri_valid,
@@ -438,10 +440,8 @@ module ojv_agu_elem #(
 
   assign e0_rec = e_rec_reg[OP_W-1:0];
   assign e0_store = e0_rec[`OJV_OP_STORE];
-  // The next op starts in the fill generator only once it is idle, so a busy
-  // generator always works on the op that started last
   assign lf_valid = e_valid_reg[0] & ~e_killed[0] & ~e0_store & ~e_lf_done_reg[0] &
-      (~e_need_mask[0] | e_mask_have_reg[0]) & ~lf_busy;
+      (~e_need_mask[0] | e_mask_have_reg[0]);
   assign lf_rec = e0_rec;
   assign lf_mask = e_mask_reg[VLEN-1:0];
   assign lf_fire = lf_valid & lf_ready;
@@ -826,6 +826,8 @@ module ojv_agu_elem #(
       .g_rby      (g_rby),
       .lf_busy    (lf_busy),
       .lf_id      (lf_id_reg),
+      .lf_fl_valid(lf_fl_valid),
+      .lf_fl_tag  (lf_fl_tag),
       .ps_valid   (ps_valid),
       .ps_ready   (ps_ready),
       .ps_ent     (ps_ent),

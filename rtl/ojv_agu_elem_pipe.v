@@ -42,8 +42,10 @@ module ojv_agu_elem_pipe #(
     input  wire [4*$clog2(VLEN/8)-1:0] g_rby,
 
     // Fill generator state: the last beat of a pass waits for its fills
-    input wire       lf_busy,
-    input wire [2:0] lf_id,
+    input wire                  lf_busy,
+    input wire [           2:0] lf_id,
+    input wire                  lf_fl_valid,
+    input wire [`OJV_TAG_W-1:0] lf_fl_tag,
 
     // Piece stream
     output wire                                    ps_valid,
@@ -269,7 +271,11 @@ module ojv_agu_elem_pipe #(
   assign any_split = |split;
   assign p3_final = ~any_split | p3_half_reg;
   assign p3_last_now = p3_head_reg[H_LAST] & p3_final;
-  assign fills_clear = ~(lf_busy & (lf_id == p3_head_reg[H_ID+:3]));
+  // The generator scans one op at a time but may start the next while the
+  // last fill of the previous one still waits for wb, so that fill is
+  // matched by tag
+  assign fills_clear = ~(lf_busy & (lf_id == p3_head_reg[H_ID+:3])) &
+      ~(lf_fl_valid & (lf_fl_tag == p3_head_reg[H_TAG+:TAG_W]));
   assign out_free = ~out_valid_reg | ps_ready | out_killed;
   assign p3_go = p3_valid_reg & ~p3_killed & out_free & (~p3_last_now | fills_clear);
   assign p3_done = p3_go & p3_final;

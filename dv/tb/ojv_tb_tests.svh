@@ -2118,7 +2118,10 @@ task automatic test_ref_model_list();
   d = decode_spec(op);
   if (!d.legal || d.group_regs != 8 || d.idx_regs != 1) fail("model: vloxseg2ei8 at SEW 32 LMUL 4");
   only_built_kinds = 1;
-  if (decode(op).legal) fail("model: list ops are legal while only built kinds are performed");
+  if (!decode(op).legal) fail("model: list loads are illegal while only built kinds are performed");
+  op.store = 1;
+  if (decode(op).legal) fail("model: list stores are legal while only built kinds are performed");
+  op.store = 0;
   only_built_kinds = 0;
 
   // Addresses: negative stride, zero-extended and wrapping indices, segment order

@@ -100,6 +100,8 @@ module tb_ojv_agu_elem;
       .lf_rec      (lf_rec),
       .lf_mask     (lf_mask),
       .lf_busy     (lf_busy),
+      .lf_fl_valid (1'b0),
+      .lf_fl_tag   (6'd0),
       .ri_valid    (ri_valid),
       .ri_tag      (ri_tag),
       .ri_vd       (ri_vd),
