@@ -255,6 +255,26 @@ module ojv_lsu #(
   wire [     `OJV_TAG_W-1:0] fl_tag;
   wire [    `OJV_PREG_W-1:0] fl_reg;
   wire [          VLENB-1:0] fl_bmask;
+  wire                       fl_restore;
+  wire [           VLEN-1:0] fl_data;
+
+  // agu and wb: destination restore of indexed loads
+  wire                       ri_valid;
+  wire [     `OJV_TAG_W-1:0] ri_tag;
+  wire [    `OJV_PREG_W-1:0] ri_vd;
+  wire [    `OJV_PREG_W-1:0] ri_vdold;
+  wire [                1:0] ri_eew;
+  wire [                1:0] ri_demul;
+  wire [                3:0] ri_nregs;
+  wire                       rs_req_valid;
+  wire                       rs_req_ready;
+  wire [     `OJV_TAG_W-1:0] rs_req_tag;
+  wire [    `OJV_ELEM_W-1:0] rs_req_elem;
+  wire [    `OJV_PREG_W-1:0] rs_req_vd;
+  wire [    `OJV_PREG_W-1:0] rs_req_vdold;
+  wire [                1:0] rs_req_eew;
+  wire [                1:0] rs_req_demul;
+  wire [                3:0] rs_req_nregs;
 
   // xlat to rtrk: load lines
   wire                       ld_valid;
@@ -305,6 +325,8 @@ module ojv_lsu #(
   wire [    `OJV_ELEM_W-1:0] rb_rd_elem;
   wire [    `OJV_PREG_W-1:0] rb_rd_reg;
   wire [          ROT_W-1:0] rb_rd_rot;
+  wire                       rb_rd_list;
+  wire [     `OJV_PCS_W-1:0] rb_rd_pieces;
   wire [       NUM_RIDS-1:0] rid_discard;
   wire                       rid_free_valid;
   wire [          RID_W-1:0] rid_free_id;
@@ -324,15 +346,6 @@ module ojv_lsu #(
   wire                       wb_idle;
   wire                       st_idle;
   wire                       fence_fire;
-
-  // List lines: the contiguous engine sends none, and rtrk takes no piece
-  // list yet
-  assign lq_list = 1'b0;
-  assign lq_ord = 1'b0;
-  assign lq_pieces = {`OJV_PCS_W{1'b0}};
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire list_unused = ld_list | ld_ord | (|ld_pieces);
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign s_fence_ready = rst_n & disp_idle & ord_idle & xlat_idle & rtrk_idle & wb_idle & st_idle;
   assign fence_fire    = s_fence_valid & s_fence_ready;
@@ -497,11 +510,32 @@ module ojv_lsu #(
       .lq_reg         (lq_reg),
       .lq_rel         (lq_rel),
       .lq_rot         (lq_rot),
+      .lq_list        (lq_list),
+      .lq_ord         (lq_ord),
+      .lq_pieces      (lq_pieces),
       .fl_valid       (fl_valid),
       .fl_ready       (fl_ready),
       .fl_tag         (fl_tag),
       .fl_reg         (fl_reg),
-      .fl_bmask       (fl_bmask)
+      .fl_bmask       (fl_bmask),
+      .fl_restore     (fl_restore),
+      .fl_data        (fl_data),
+      .ri_valid       (ri_valid),
+      .ri_tag         (ri_tag),
+      .ri_vd          (ri_vd),
+      .ri_vdold       (ri_vdold),
+      .ri_eew         (ri_eew),
+      .ri_demul       (ri_demul),
+      .ri_nregs       (ri_nregs),
+      .rs_req_valid   (rs_req_valid),
+      .rs_req_ready   (rs_req_ready),
+      .rs_req_tag     (rs_req_tag),
+      .rs_req_elem    (rs_req_elem),
+      .rs_req_vd      (rs_req_vd),
+      .rs_req_vdold   (rs_req_vdold),
+      .rs_req_eew     (rs_req_eew),
+      .rs_req_demul   (rs_req_demul),
+      .rs_req_nregs   (rs_req_nregs)
   );
 
   ojv_xlat #(
@@ -606,6 +640,9 @@ module ojv_lsu #(
       .ld_elem       (ld_elem),
       .ld_reg        (ld_reg),
       .ld_rot        (ld_rot),
+      .ld_list       (ld_list),
+      .ld_ord        (ld_ord),
+      .ld_pieces     (ld_pieces),
       .m_axi_arvalid (m_axi_arvalid),
       .m_axi_arready (m_axi_arready),
       .m_axi_arid    (m_axi_arid),
@@ -631,6 +668,8 @@ module ojv_lsu #(
       .rb_rd_elem    (rb_rd_elem),
       .rb_rd_reg     (rb_rd_reg),
       .rb_rd_rot     (rb_rd_rot),
+      .rb_rd_list    (rb_rd_list),
+      .rb_rd_pieces  (rb_rd_pieces),
       .rid_discard   (rid_discard),
       .rid_free_valid(rid_free_valid),
       .rid_free_id   (rid_free_id),
@@ -658,6 +697,8 @@ module ojv_lsu #(
       .rb_rd_elem     (rb_rd_elem),
       .rb_rd_reg      (rb_rd_reg),
       .rb_rd_rot      (rb_rd_rot),
+      .rb_rd_list     (rb_rd_list),
+      .rb_rd_pieces   (rb_rd_pieces),
       .rid_discard    (rid_discard),
       .rid_free_valid (rid_free_valid),
       .rid_free_id    (rid_free_id),
@@ -666,6 +707,24 @@ module ojv_lsu #(
       .fl_tag         (fl_tag),
       .fl_reg         (fl_reg),
       .fl_bmask       (fl_bmask),
+      .fl_restore     (fl_restore),
+      .fl_data        (fl_data),
+      .ri_valid       (ri_valid),
+      .ri_tag         (ri_tag),
+      .ri_vd          (ri_vd),
+      .ri_vdold       (ri_vdold),
+      .ri_eew         (ri_eew),
+      .ri_demul       (ri_demul),
+      .ri_nregs       (ri_nregs),
+      .rs_req_valid   (rs_req_valid),
+      .rs_req_ready   (rs_req_ready),
+      .rs_req_tag     (rs_req_tag),
+      .rs_req_elem    (rs_req_elem),
+      .rs_req_vd      (rs_req_vd),
+      .rs_req_vdold   (rs_req_vdold),
+      .rs_req_eew     (rs_req_eew),
+      .rs_req_demul   (rs_req_demul),
+      .rs_req_nregs   (rs_req_nregs),
       .wbe_issue_valid(wbe_issue_valid),
       .wbe_issue_tag  (wbe_issue_tag),
       .wbe_end_valid  (wbe_end_valid),

@@ -9,12 +9,19 @@ rtl/ojv_ord.v
 rtl/ojv_agu_porta.v
 rtl/ojv_agu_contig.v
 rtl/ojv_agu_walk.v
+rtl/ojv_agu_elem_pipe.v
+rtl/ojv_agu_elem.v
+rtl/ojv_agu_elem_rest.v
+rtl/ojv_agu_coal.v
+rtl/ojv_agu_lfill.v
 rtl/ojv_agu.v
 rtl/ojv_xlat_pcache.v
 rtl/ojv_xlat_miss.v
 rtl/ojv_xlat_pend.v
 rtl/ojv_xlat.v
 rtl/ojv_rtrk.v
+rtl/ojv_wb_list.v
+rtl/ojv_wb_rest.v
 rtl/ojv_wb.v
 rtl/ojv_st_cap.v
 rtl/ojv_st_asm.v

@@ -308,9 +308,9 @@ task automatic test_illegal();
   op.vmask = 0;
   list.push_back(op);
 
-  // Kinds not built: strided, indexed, unit-stride segment
+  // Kinds not built: strided, indexed and unit-stride segment stores
   for (int n = 0; n < 12; n++) begin
-    op = mk_op(n % 2, UMOP_NORMAL, 16, 16, 8, 20, n % 3, 1, 0, 0, base, 8);
+    op = mk_op(1, UMOP_NORMAL, 16, 16, 8, 20, n % 3, 1, 0, 0, base, 8);
     case (n % 4)
       0: op.mop = 2;
       1: op.mop = 1;
@@ -2118,7 +2118,10 @@ task automatic test_ref_model_list();
   d = decode_spec(op);
   if (!d.legal || d.group_regs != 8 || d.idx_regs != 1) fail("model: vloxseg2ei8 at SEW 32 LMUL 4");
   only_built_kinds = 1;
-  if (decode(op).legal) fail("model: list ops are legal while only built kinds are performed");
+  if (!decode(op).legal) fail("model: list loads are illegal while only built kinds are performed");
+  op.store = 1;
+  if (decode(op).legal) fail("model: list stores are legal while only built kinds are performed");
+  op.store = 0;
   only_built_kinds = 0;
 
   // Addresses: negative stride, zero-extended and wrapping indices, segment order
