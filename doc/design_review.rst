@@ -181,3 +181,13 @@ Later changes
      - data corruption
      - adopted
      - the assertions ``a_nxt_load_pages`` and ``a_nxt_load_checked`` in the ord checker and ``a_given_page`` in the xlat checker, in every top-level run; top-level tests ``load_remap_after_check`` (the page is evicted from the page cache and remapped onto the store's frame between check and pass) and ``load_fault_at_check_then_mapped``, both of which failed on the RTL before this change
+   * - L4
+     - Strided, indexed and segment lines carry a list of up to eight pieces (line offset, length, register, register byte, element) instead of a rotation, and unordered indexed ops merge across a window of eight elements with up to four open lines. Cases worked through: a field element that crosses a line is two pieces in two items, and a fault on either binds to its element because items leave in order of their lowest element; a window whose fifth line closes the oldest open one; a dense line (``vlse8`` with stride 1, or an ``nf`` = 8 segment of bytes) that holds more than eight pieces, which is read once per eight pieces; a duplicate index in one item, where the later piece is the higher element; a kill and an abort in mid-window, where open lines hold only elements above the fault.
+     - performance only (a dense line is read up to eight times)
+     - adopted; the plan's strided-run descriptor is not built, so dense strided and segment lines cost more reads than the plan assumed, with no target affected
+     - the coal and agu_elem unit testbenches against reference splitters and coalescers written from the unit interfaces, ``strided_load``, ``segment_load``, ``seg8_vstart``, ``indexed_load``, ``random_gather``
+   * - L5
+     - The completion arbiter filters offers by the registered kill only, and the output register is suppressed in the kill cycle by a cover set that ``disp`` registers for the picked completion. Case: a completion is granted in the cycle its tag is killed; it reaches the output register and is suppressed there one cycle later by ``kill_mask``, and its source has already dropped it, so it is never seen. Case: a tag older than the output completion is committed in the pick cycle and killed in the next; the core never kills a committed tag, so the cover bit is never used.
+     - none
+     - adopted, to take ``s_kill_tag`` off the grant and off the completion queue pops (``make synth``)
+     - ``kill_meets_completion``, ``random_kills``, ``pm_g9_list_beat_in_kill_window``
