@@ -104,28 +104,28 @@ The table below gives the result of every row with all eight units listed. It co
      - assertion at ``ojv_disp_chk.sv:164``
    * - M05
      - ord
-     - ``ojv_ord.v:673``
+     - ``ojv_ord.v:726``
      - control
      - ``top:us_store 1``
      - killed
      - cycle watchdog
    * - M06
      - ord
-     - ``ojv_ord.v:690``
+     - ``ojv_ord.v:746``
      - control
      - ``top:us_store 1``
      - killed
      - assertion ``a_chk_rsp_pending``
    * - M07
      - ord
-     - ``ojv_ord.v:486``
+     - ``ojv_ord.v:522``
      - data
      - ``top:store_load 1``
      - killed
      - testbench compare
    * - M08
      - ord
-     - ``ojv_ord.v:700``
+     - ``ojv_ord.v:756``
      - data
      - ``top:alias 1``
      - waived
@@ -160,14 +160,14 @@ The table below gives the result of every row with all eight units listed. It co
      - eqy, ``M12.eqy``
    * - M14
      - xlat
-     - ``ojv_xlat.v:639``
+     - ``ojv_xlat.v:801``
      - control
      - ``top:us_load 1``
      - killed
      - assertion ``a_chk_rsp_pending``
    * - M16
      - xlat
-     - ``ojv_xlat.v:538``
+     - ``ojv_xlat.v:630``
      - data
      - ``top:us_store 1``
      - killed

@@ -104,10 +104,12 @@ One item per cycle at most, ``lq_valid``/``lq_ready``. Items of one pass are con
      - store: the same register as an index within the op's group (0 to 8)
    * - ``lq_rot``
      - ``BASE mod 64``
+   * - ``lq_check``
+     - the item belongs to the check pass of a list store (set on every item of the pass, end item included)
 
 For a contiguous op, line j of the walk has virtual address ``(start & ~63) + 64j``; the byte at line offset k is op byte ``d = line_address + k - BASE`` and belongs to element ``d >> EEW``, register ``VD + (d >> 6)``, register byte ``d mod 64``. ``lq_reg = VD + ((line_address - (BASE & ~63)) >> 6)``.
 
-Fields that an item's kind does not use are don't-care: ``lq_ppn`` on load items without ``lq_pre``, ``lq_rel`` on load items, ``lq_reg`` on store items, and everything but ``lq_kind``, ``lq_last``, ``lq_ent``, ``lq_tag`` and ``lq_fof`` on end items.
+Fields that an item's kind does not use are don't-care: ``lq_ppn`` on load items without ``lq_pre``, ``lq_rel`` on load items, ``lq_reg`` on store items, and everything but ``lq_kind``, ``lq_last``, ``lq_ent``, ``lq_tag``, ``lq_fof`` and ``lq_check`` on end items.
 
 Every pass ends with exactly one item that has ``lq_last`` set; it is a line item, or an end item when the last line had no active byte or the pass was cut short. A load pass that gets ``abort_valid`` with its tag from ``xlat`` stops generating and emits its end item unless it already has. ``abort_*`` applies only to load and check passes.
 
@@ -168,6 +170,33 @@ A list store is admitted with its data slots (``NREGS``), its operand images (``
 *Check pass.* When capture has ended, ``ord`` names a check pass (``OJV_PASS_CHECK``). The element engine walks the store from its images (``img_rd_*``: the mask at image 0 when masked, then ``VS2`` onward) and sends the same line items as its perform pass would, with ``lq_check`` set and no data. ``xlat`` translates each with store permission and sends nothing to ``st``. It writes the physical page of the pass's first item, and of every later item whose virtual page differs from the previous item's, to the next page-list entry of the store. The first fault binds to the faulting item's ``lq_elem``; ``xlat`` then drops the pass's later items and raises ``abort``. At the pass's last item ``xlat`` reports ``pchk_valid`` with ``pchk_ent``, ``pchk_fault``, ``pchk_elem`` and ``pchk_cause`` (15 or 7) to ``ord``, which completes the store when capture and check have both ended. List stores are wide in ``ord``.
 
 *Perform pass.* After commit, ``ord`` names the perform pass with ``nxt_limit`` the trap element (else ``EVL``). The engine walks the images again and sends line items without ``lq_check``. Its line items are a prefix of the check pass's items in the same order, because items leave the coalescer in order of their lowest element and the limit removes only elements at and above the fault. ``xlat`` takes each item's physical page from the page list without translating, advancing to the next entry whenever the virtual page changes, exactly as the check pass wrote them. The page list is a circular RAM of 1,024 entries; reservations are made in admission order, freed in the same order when the perform pass's last item leaves ``xlat``, and a kill returns the reservations of the killed stores, which are always the youngest.
+
+*Page list.* The list lives in ``xlat`` (``ojv_xlat_plist``) as a 1,024 x PPN RAM behind ``ojv_ram_1r1w``, with a head, a tail and a fill level. ``ord`` admits a list store only when ``pg_free >= PGRES`` (and the store's slots and images are free), and in the accepting cycle raises ``pg_alloc_valid`` with ``pg_alloc_ent`` and ``pg_alloc_count`` = ``PGRES``. ``xlat`` then records the reservation (entry, count) in a FIFO of eight records and keeps the store's base entry by op-table entry. ``pg_free`` is combinational from registers, so an allocation shows in the next cycle. A reservation is released in the cycle the perform pass's last item (line or end item) leaves ``xlat`` to ``st``, when its entry matches the oldest record. In the kill cycle every record whose entry is in ``kill_ent`` is dropped and the tail goes back to the base of the oldest of them. This is correct only because killed stores are always the youngest reservations: committed stores are never killed, and reservations are made in admission order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``pg_free``
+     - xlat to ord
+     - free page-list entries (0 to 1,024)
+   * - ``pg_alloc_valid``, ``pg_alloc_ent``, ``pg_alloc_count``
+     - ord to xlat
+     - reservation of ``PGRES`` entries for the list store accepted in this cycle
+   * - ``pchk_valid``
+     - xlat to ord
+     - single-cycle event: the check pass of entry ``pchk_ent`` has ended
+   * - ``pchk_fault``, ``pchk_elem``, ``pchk_cause``
+     - xlat to ord
+     - the pass found a fault at element ``pchk_elem`` with cause 15 (page fault) or 7 (access fault); both are zero without a fault
+
+Check items are translated in the line queue like load lines and release in order. At release, a check line without a fault writes its physical page to the store's base entry when it is the first page of the pass, and to the next entry when its virtual page differs from that of the last page written. Pages are written one per cycle at most, so the RAM needs a single write port. ``pchk_valid`` is raised combinationally in the cycle the pass's last item is released (or dropped after a fault), and ``ord`` registers the result. A check item of a killed entry is dropped wherever it is held, like a load line of a killed tag.
+
+Perform items read the page list when ``xlat`` accepts them, so the RAM's read latency is hidden by the input register. The first line item of a perform pass reads the store's base entry, and each later line item reads the same entry again or, when its virtual page changed, the next one. The item is then queued as already translated and asks the TLB nothing. Take a store whose check pass met pages 0x10, 0x10, 0x20, 0x10 and 0x30 in that order: it writes four entries (frames of 0x10, 0x20, 0x10, 0x30), and its perform pass reads them back in the same order.
+
+In ``ord`` a list store is wide. Its check pass becomes a candidate once capture has ended and is named with ``nxt_pass`` = ``OJV_PASS_CHECK`` and ``nxt_limit`` = ``EVL``, in age order with the load passes. The AGU's ``pass_done`` of a check pass changes nothing in ``ord``. The store completes when both ``cap_done`` and ``pchk`` have arrived, with a trap at ``pchk_elem`` when ``pchk_fault`` is set. Its perform pass is named after commit with ``nxt_limit`` set to the trap element, else ``EVL``, and the store leaves at ``st_done`` like any other store.
 
 *Assembly.* ``st`` builds each list line from its pieces: piece bytes come from data slot ``REL`` of the store at register bytes ``RBY`` onward and go to line bytes ``OFF`` onward, in piece order so that a later piece overwrites an earlier one on a common byte, and ``sl_bmask`` gives ``WSTRB``. A line that needs several slots reads them one per cycle. A list store frees its slots and images when its perform pass ends, or when it is killed.
 

@@ -11,6 +11,7 @@ rtl/ojv_agu.v
 rtl/ojv_xlat_pcache.v
 rtl/ojv_xlat_miss.v
 rtl/ojv_xlat_pend.v
+rtl/ojv_xlat_plist.v
 rtl/ojv_xlat.v
 rtl/ojv_rtrk.v
 rtl/ojv_wb.v

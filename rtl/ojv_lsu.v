@@ -134,6 +134,8 @@ module ojv_lsu #(
   localparam IMG_IDX_W = 4;
   localparam REL_W = 4;
   localparam ROT_W = $clog2(VLENB);
+  localparam PG_DEPTH = 1024;
+  localparam PG_CNT_W = $clog2(PG_DEPTH) + 1;
 
   // Kill broadcast
   wire                       kill_valid;
@@ -215,6 +217,17 @@ module ojv_lsu #(
   wire                       st_done_valid;
   wire [          ENT_W-1:0] st_done_ent;
 
+  // Page list of list stores
+  wire [       PG_CNT_W-1:0] pg_free;
+  wire                       pg_alloc_valid;
+  wire [          ENT_W-1:0] pg_alloc_ent;
+  wire [       PG_CNT_W-1:0] pg_alloc_count;
+  wire                       pchk_valid;
+  wire [          ENT_W-1:0] pchk_ent;
+  wire                       pchk_fault;
+  wire [    `OJV_ELEM_W-1:0] pchk_elem;
+  wire [   `OJV_CAUSE_W-1:0] pchk_cause;
+
   // st image capture through the port-A arbiter
   wire                       pa_st_req_valid;
   wire                       pa_st_req_ready;
@@ -247,6 +260,7 @@ module ojv_lsu #(
   wire                       lq_list;
   wire                       lq_ord;
   wire [     `OJV_PCS_W-1:0] lq_pieces;
+  wire                       lq_check;
   wire                       abort_valid;
   wire [     `OJV_TAG_W-1:0] abort_tag;
 
@@ -326,11 +340,12 @@ module ojv_lsu #(
   wire                       st_idle;
   wire                       fence_fire;
 
-  // List lines: the contiguous engine sends none, and rtrk and st take no
-  // piece list yet
+  // List lines and check items: the contiguous engine sends none, and rtrk
+  // and st take no piece list yet
   assign lq_list = 1'b0;
   assign lq_ord = 1'b0;
   assign lq_pieces = {`OJV_PCS_W{1'b0}};
+  assign lq_check = 1'b0;
   /* verilator lint_off UNUSEDSIGNAL */
   wire list_unused = ld_list | ld_ord | (|ld_pieces) | sl_list | sl_ord | (|sl_pieces);
   /* verilator lint_on UNUSEDSIGNAL */
@@ -387,7 +402,8 @@ module ojv_lsu #(
   ojv_ord #(
       .NUM_OPS  (NUM_OPS),
       .NUM_SLOTS(NUM_SLOTS),
-      .NUM_IMGS (NUM_IMGS)
+      .NUM_IMGS (NUM_IMGS),
+      .PG_DEPTH (PG_DEPTH)
   ) u_ord (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -438,6 +454,15 @@ module ojv_lsu #(
       .cap_hi         (cap_hi),
       .st_done_valid  (st_done_valid),
       .st_done_ent    (st_done_ent),
+      .pg_free        (pg_free),
+      .pg_alloc_valid (pg_alloc_valid),
+      .pg_alloc_ent   (pg_alloc_ent),
+      .pg_alloc_count (pg_alloc_count),
+      .pchk_valid     (pchk_valid),
+      .pchk_ent       (pchk_ent),
+      .pchk_fault     (pchk_fault),
+      .pchk_elem      (pchk_elem),
+      .pchk_cause     (pchk_cause),
       .cpl_valid      (ocpl_valid),
       .cpl_ready      (ocpl_ready),
       .cpl_tag        (ocpl_tag),
@@ -511,7 +536,8 @@ module ojv_lsu #(
       .NUM_OPS    (NUM_OPS),
       .PC_ENTRIES (PC_ENTRIES),
       .TLB_CREDITS(TLB_CREDITS),
-      .PA_W       (PA_W)
+      .PA_W       (PA_W),
+      .PG_DEPTH   (PG_DEPTH)
   ) u_xlat (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -538,6 +564,7 @@ module ojv_lsu #(
       .lq_list        (lq_list),
       .lq_ord         (lq_ord),
       .lq_pieces      (lq_pieces),
+      .lq_check       (lq_check),
       .abort_valid    (abort_valid),
       .abort_tag      (abort_tag),
       .chk_req_valid  (chk_req_valid),
@@ -551,6 +578,15 @@ module ojv_lsu #(
       .chk_rsp_page   (chk_rsp_page),
       .chk_rsp_status (chk_rsp_status),
       .chk_rsp_ppn    (chk_rsp_ppn),
+      .pg_free        (pg_free),
+      .pg_alloc_valid (pg_alloc_valid),
+      .pg_alloc_ent   (pg_alloc_ent),
+      .pg_alloc_count (pg_alloc_count),
+      .pchk_valid     (pchk_valid),
+      .pchk_ent       (pchk_ent),
+      .pchk_fault     (pchk_fault),
+      .pchk_elem      (pchk_elem),
+      .pchk_cause     (pchk_cause),
       .m_tlb_valid    (m_tlb_valid),
       .m_tlb_vpn      (m_tlb_vpn),
       .m_tlb_store    (m_tlb_store),

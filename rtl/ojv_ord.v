@@ -5,14 +5,16 @@
 // We keep each op in an entry with its record, its page range and its pass
 // state, and order entries with an age matrix written at allocation. Stores
 // check their pages through xlat, complete here once capture is done, and
-// perform after commit, one at a time in age order. A load that meets an
-// older store checks its own pages, is held while an older store overlaps it
-// physically, and then reads with the pages its check returned. The next pass
-// is named one op ahead from registers.
+// perform after commit, one at a time in age order. A list store reserves
+// page-list entries at admission and gets a check pass once captured. A load
+// that meets an older store checks its own pages, is held while an older
+// store overlaps it physically, and then reads with the pages its check
+// returned. The next pass is named one op ahead from registers.
 module ojv_ord #(
     parameter NUM_OPS   = 8,
     parameter NUM_SLOTS = 32,
-    parameter NUM_IMGS  = 16
+    parameter NUM_IMGS  = 16,
+    parameter PG_DEPTH  = 1024
 ) (
     input wire clk,
     input wire rst_n,
@@ -74,6 +76,17 @@ module ojv_ord #(
     input  wire                       st_done_valid,
     input  wire [$clog2(NUM_OPS)-1:0] st_done_ent,
 
+    // Page list and check pass result of list stores
+    input  wire [ $clog2(PG_DEPTH):0] pg_free,
+    output wire                       pg_alloc_valid,
+    output wire [$clog2(NUM_OPS)-1:0] pg_alloc_ent,
+    output wire [ $clog2(PG_DEPTH):0] pg_alloc_count,
+    input  wire                       pchk_valid,
+    input  wire [$clog2(NUM_OPS)-1:0] pchk_ent,
+    input  wire                       pchk_fault,
+    input  wire [    `OJV_ELEM_W-1:0] pchk_elem,
+    input  wire [   `OJV_CAUSE_W-1:0] pchk_cause,
+
     // Store completion
     output wire                    cpl_valid,
     input  wire                    cpl_ready,
@@ -94,6 +107,8 @@ module ojv_ord #(
   localparam OFF_W = `OJV_PAGE_OFF_W;
   localparam SLOT_CNT_W = $clog2(NUM_SLOTS) + 1;
   localparam IMG_CNT_W = $clog2(NUM_IMGS) + 1;
+  localparam PG_CNT_W = $clog2(PG_DEPTH) + 1;
+  localparam PGRES_W = 11;
 
   // Byte offsets within a page, with one extra bit for the page end
   localparam POS_W = OFF_W + 1;
@@ -185,6 +200,14 @@ module ojv_ord #(
   reg [ELEM_W-1:0] limit_next[0:NUM_OPS-1];
   reg [NUM_OPS-1:0] offered_reg;
   reg [NUM_OPS-1:0] offered_next;
+
+  // Check pass of a list store
+  reg [NUM_OPS-1:0] cstarted_reg;
+  reg [NUM_OPS-1:0] cstarted_next;
+  reg [NUM_OPS-1:0] pchecked_reg;
+  reg [NUM_OPS-1:0] pchecked_next;
+  reg [NUM_OPS-1:0] pfault_reg;
+  reg [NUM_OPS-1:0] pfault_next;
 
   // Passes; the perform-pass end of a store is only watched by the checker
   reg [NUM_OPS-1:0] started_reg;
@@ -299,6 +322,8 @@ module ojv_ord #(
   reg [NUM_OPS-1:0] perform_cand;
   reg [NUM_OPS-1:0] perform_pick;
   reg [NUM_OPS-1:0] load_cand;
+  reg [NUM_OPS-1:0] lcheck_cand;
+  reg [NUM_OPS-1:0] pass_cand;
   reg [NUM_OPS-1:0] load_pick;
   reg [NUM_OPS-1:0] nxt_pick;
   reg [ENT_W-1:0] free_ent;
@@ -329,6 +354,8 @@ module ojv_ord #(
   wire [`OJV_VA_W-1:0] in_base = in_rec[`OJV_OP_BASE];
   wire [3:0] in_nregs = in_rec[`OJV_OP_NREGS];
   wire [3:0] in_nimg = in_rec[`OJV_OP_NIMG];
+  wire [PGRES_W-1:0] in_pgres = in_rec[`OJV_OP_PGRES];
+  wire in_list_store = in_store & in_wide;
   wire [OFF_W-1:0] in_offset = in_base[OFF_W-1:0];
 
   // Incoming range, page-relative, so no add is wider than a page offset
@@ -350,7 +377,8 @@ module ojv_ord #(
 
   // Admission
   wire               slots_ok = (st_free_slots >= {{(SLOT_CNT_W - 4) {1'b0}}, in_nregs}) &
-                                (st_free_imgs >= {{(IMG_CNT_W - 4) {1'b0}}, in_nimg});
+                                (st_free_imgs >= {{(IMG_CNT_W - 4) {1'b0}}, in_nimg}) &
+                                (~in_list_store | (pg_free >= in_pgres[PG_CNT_W-1:0]));
   wire alloc_fire = op_valid & op_ready & ~(kill_valid & kill_mask[in_tag]);
 
   // Handshake fires
@@ -367,6 +395,10 @@ module ojv_ord #(
   assign st_alloc_ent = free_ent;
   assign st_alloc_rec = in_rec;
   assign st_alloc_split = in_split;
+
+  assign pg_alloc_valid = alloc_fire & in_list_store;
+  assign pg_alloc_ent = free_ent;
+  assign pg_alloc_count = in_pgres[PG_CNT_W-1:0];
 
   assign kill_ent = killed;
 
@@ -433,6 +465,9 @@ module ojv_ord #(
       load_cand[e] = valid_reg[e] & ~store_vec[e] & ~started_reg[e] & ~held[e] &
                      ~(ovl_valid_reg & (ovl_ent_reg == e[ENT_W-1:0])) &
                      ~(nxt_fire & (nxt_ent_reg == e[ENT_W-1:0])) & ~killed[e];
+      lcheck_cand[e] = valid_reg[e] & store_vec[e] & wide_reg[e] & captured_reg[e] &
+                       ~cstarted_reg[e] & ~(nxt_fire & (nxt_ent_reg == e[ENT_W-1:0])) & ~killed[e];
+      pass_cand[e] = load_cand[e] | lcheck_cand[e];
     end
 
     // Oldest of each candidate set
@@ -441,7 +476,7 @@ module ojv_ord #(
       ovl_pick[e]     = ovl_cand[e] & ~|(ovl_cand & older_reg[e]);
       cpl_pick[e]     = cpl_cand[e] & ~|(cpl_cand & older_reg[e]);
       perform_pick[e] = perform_cand[e] & ~|(perform_cand & older_reg[e]);
-      load_pick[e]    = load_cand[e] & ~|(load_cand & older_reg[e]);
+      load_pick[e]    = pass_cand[e] & ~|(pass_cand & older_reg[e]);
     end
     nxt_pick = (|perform_cand) ? perform_pick : load_pick;
 
@@ -459,7 +494,8 @@ module ojv_ord #(
   // Trap decision of a store
   always @* begin
     for (e = 0; e < NUM_OPS; e = e + 1) begin
-      decide[e] = valid_reg[e] & store_vec[e] & checked[e] & captured_reg[e] & ~decided_reg[e];
+      decide[e] = valid_reg[e] & store_vec[e] & captured_reg[e] & ~decided_reg[e] &
+                  (checked[e] | (wide_reg[e] & pchecked_reg[e]));
       if (rec_reg[e][`OJV_OP_VM]) begin
         trap_lo_valid[e] = 1'b1;
         trap_lo[e]       = rec_reg[e][`OJV_OP_VSTART];
@@ -517,6 +553,9 @@ module ojv_ord #(
     decided_next         = decided_reg;
     trap_next            = trap_reg;
     offered_next         = offered_reg;
+    cstarted_next        = cstarted_reg;
+    pchecked_next        = pchecked_reg;
+    pfault_next          = pfault_reg;
     started_next         = started_reg;
     pass_ended_next      = pass_ended_reg;
     for (e = 0; e < NUM_OPS; e = e + 1) begin
@@ -578,9 +617,20 @@ module ojv_ord #(
       hi_next[cap_done_ent]       = cap_hi;
     end
 
+    // Check pass result of a list store
+    if (pchk_valid & valid_reg[pchk_ent] & store_vec[pchk_ent]) begin
+      pchecked_next[pchk_ent] = 1'b1;
+      pfault_next[pchk_ent]   = pchk_fault;
+      limit_next[pchk_ent]    = pchk_fault ? pchk_elem : rec_reg[pchk_ent][`OJV_OP_EVL];
+      cause_next[pchk_ent]    = pchk_fault ? pchk_cause : 5'd0;
+    end
+
     // Trap decisions
     for (e = 0; e < NUM_OPS; e = e + 1) begin
-      if (decide[e]) begin
+      if (decide[e] & wide_reg[e]) begin
+        decided_next[e] = 1'b1;
+        trap_next[e]    = pfault_reg[e];
+      end else if (decide[e]) begin
         decided_next[e] = 1'b1;
         trap_next[e]    = fault_lo[e] | fault_hi[e];
         if (fault_lo[e]) begin
@@ -629,14 +679,17 @@ module ojv_ord #(
     end
 
     // Pass start and end
-    if (nxt_fire) begin
+    if (nxt_fire & (nxt_pass_reg == `OJV_PASS_CHECK)) begin
+      cstarted_next[nxt_ent_reg] = 1'b1;
+    end else if (nxt_fire) begin
       started_next[nxt_ent_reg] = 1'b1;
     end
+    // The end of a check pass changes nothing here: its result comes from xlat
     if (pass_done_valid & valid_reg[pass_done_ent]) begin
-      if (store_vec[pass_done_ent]) begin
-        pass_ended_next[pass_done_ent] = 1'b1;
-      end else begin
+      if (~store_vec[pass_done_ent]) begin
         valid_next[pass_done_ent] = 1'b0;
+      end else if (started_reg[pass_done_ent]) begin
+        pass_ended_next[pass_done_ent] = 1'b1;
       end
     end
     if (st_done_valid) begin
@@ -671,6 +724,9 @@ module ojv_ord #(
       decided_next[free_ent]         = 1'b0;
       trap_next[free_ent]            = 1'b0;
       offered_next[free_ent]         = 1'b0;
+      cstarted_next[free_ent]        = 1'b0;
+      pchecked_next[free_ent]        = 1'b0;
+      pfault_next[free_ent]          = 1'b0;
       started_next[free_ent]         = 1'b0;
       pass_ended_next[free_ent]      = 1'b0;
       older_next[free_ent]           = valid_reg;
@@ -784,17 +840,19 @@ module ojv_ord #(
 
       for (e = 0; e < NUM_OPS; e = e + 1) begin
         if (nxt_pick[e]) begin
-          nxt_ent_next   = e[ENT_W-1:0];
-          nxt_pass_next  = store_vec[e] ? `OJV_PASS_PERFORM : `OJV_PASS_LOAD;
-          nxt_rec_next   = rec_reg[e];
-          nxt_ppn0_next  = ppn0_reg[e];
-          nxt_ppn1_next  = ppn1_reg[e];
-          nxt_limit_next = store_vec[e] ? limit_reg[e] : rec_reg[e][`OJV_OP_EVL];
+          nxt_ent_next = e[ENT_W-1:0];
+          nxt_pass_next  = ~store_vec[e] ? `OJV_PASS_LOAD :
+              committed_reg[e] ? `OJV_PASS_PERFORM : `OJV_PASS_CHECK;
+          nxt_rec_next = rec_reg[e];
+          nxt_ppn0_next = ppn0_reg[e];
+          nxt_ppn1_next = ppn1_reg[e];
+          nxt_limit_next = (store_vec[e] & committed_reg[e]) ? limit_reg[e] :
+              rec_reg[e][`OJV_OP_EVL];
 
           // A load reads every checked page with its check answer, fault
           // included, because a new walk of that page could give another frame
-          nxt_pre0_next  = ~store_vec[e] & got0_reg[e];
-          nxt_pre1_next  = ~store_vec[e] & two_pages_reg[e] & got1_reg[e];
+          nxt_pre0_next = ~store_vec[e] & got0_reg[e];
+          nxt_pre1_next = ~store_vec[e] & two_pages_reg[e] & got1_reg[e];
           if (~store_vec[e] & got0_reg[e]) begin
             nxt_status0_next = status0_reg[e];
           end
@@ -828,6 +886,9 @@ module ojv_ord #(
       decided_reg         <= {NUM_OPS{1'b0}};
       trap_reg            <= {NUM_OPS{1'b0}};
       offered_reg         <= {NUM_OPS{1'b0}};
+      cstarted_reg        <= {NUM_OPS{1'b0}};
+      pchecked_reg        <= {NUM_OPS{1'b0}};
+      pfault_reg          <= {NUM_OPS{1'b0}};
       started_reg         <= {NUM_OPS{1'b0}};
       pass_ended_reg      <= {NUM_OPS{1'b0}};
       vpn_valid_reg       <= 1'b0;
@@ -856,6 +917,9 @@ module ojv_ord #(
       decided_reg         <= decided_next;
       trap_reg            <= trap_next;
       offered_reg         <= offered_next;
+      cstarted_reg        <= cstarted_next;
+      pchecked_reg        <= pchecked_next;
+      pfault_reg          <= pfault_next;
       started_reg         <= started_next;
       pass_ended_reg      <= pass_ended_next;
       vpn_valid_reg       <= vpn_valid_next;

@@ -4,9 +4,11 @@
 // register, and one of them per cycle is looked up in the page cache and the
 // miss table. Line items then wait in an in-order queue, and checks in their
 // own queue, until their translation is known, so several misses can be out
-// while the head waits. Both queues keep that state in ojv_xlat_pend. We release lines in arrival order to rtrk and st, and
-// the first translation fault of a load pass drops its later lines, aborts the
-// AGU pass and is reported with the pass end to wb.
+// while the head waits. Both queues keep that state in ojv_xlat_pend. We
+// release lines in arrival order to rtrk and st. The first translation fault
+// of a load pass or of a list store's check pass drops the pass's later lines
+// and aborts the AGU pass. Check passes write their pages to the page list,
+// and the perform pass of a list store reads them back instead of translating.
 `include "ojv_defs.vh"
 
 module ojv_xlat #(
@@ -14,7 +16,8 @@ module ojv_xlat #(
     parameter NUM_OPS     = 8,
     parameter PC_ENTRIES  = 8,
     parameter TLB_CREDITS = 4,
-    parameter PA_W        = 48
+    parameter PA_W        = 48,
+    parameter PG_DEPTH    = 1024
 ) (
     input wire clk,
     input wire rst_n,
@@ -48,6 +51,7 @@ module ojv_xlat #(
     input  wire                       lq_list,
     input  wire                       lq_ord,
     input  wire [     `OJV_PCS_W-1:0] lq_pieces,
+    input  wire                       lq_check,
     output wire                       abort_valid,
     output wire [     `OJV_TAG_W-1:0] abort_tag,
 
@@ -63,6 +67,17 @@ module ojv_xlat #(
     output wire                       chk_rsp_page,
     output wire [                1:0] chk_rsp_status,
     output wire [     `OJV_PPN_W-1:0] chk_rsp_ppn,
+
+    // Page list of list stores
+    output wire [ $clog2(PG_DEPTH):0] pg_free,
+    input  wire                       pg_alloc_valid,
+    input  wire [$clog2(NUM_OPS)-1:0] pg_alloc_ent,
+    input  wire [ $clog2(PG_DEPTH):0] pg_alloc_count,
+    output wire                       pchk_valid,
+    output wire [$clog2(NUM_OPS)-1:0] pchk_ent,
+    output wire                       pchk_fault,
+    output wire [    `OJV_ELEM_W-1:0] pchk_elem,
+    output wire [   `OJV_CAUSE_W-1:0] pchk_cause,
 
     // TLB
     output wire                  m_tlb_valid,
@@ -118,6 +133,7 @@ module ojv_xlat #(
   localparam REL_W = 4;
   localparam LIDX_W = `OJV_PAGE_OFF_W - ROT_W;
   localparam LINE_FULL_W = `OJV_PPN_W + LIDX_W;
+  localparam PG_ADDR_W = $clog2(PG_DEPTH);
 
   // In-order line queue, check queue and miss table sizes
   localparam LINE_DEPTH = 8;
@@ -166,6 +182,8 @@ module ojv_xlat #(
   reg                        in_line_ord_next;
   reg     [  `OJV_PCS_W-1:0] in_line_pieces_reg;
   reg     [  `OJV_PCS_W-1:0] in_line_pieces_next;
+  reg                        in_line_check_reg;
+  reg                        in_line_check_next;
 
   // Check input register
   reg                        in_chk_valid_reg;
@@ -208,6 +226,8 @@ module ojv_xlat #(
   reg                        line_list_mem       [0:LINE_DEPTH-1];
   reg                        line_ord_mem        [0:LINE_DEPTH-1];
   reg     [  `OJV_PCS_W-1:0] line_pieces_mem     [0:LINE_DEPTH-1];
+  reg                        line_check_mem      [0:LINE_DEPTH-1];
+  reg     [  `OJV_VPN_W-1:0] line_vpn_mem        [0:LINE_DEPTH-1];
 
   // Check queue
   wire    [    CQ_PTR_W-1:0] chk_head;
@@ -230,6 +250,35 @@ module ojv_xlat #(
   reg     [ `OJV_ELEM_W-1:0] fault_elem_next;
   reg     [`OJV_CAUSE_W-1:0] fault_cause_reg;
   reg     [`OJV_CAUSE_W-1:0] fault_cause_next;
+
+  // Page list reader, at line acceptance
+  wire                       perf_item;
+  wire                       perf_close;
+  wire    [   PG_ADDR_W-1:0] perf_base;
+  reg                        perf_open_reg;
+  reg                        perf_open_next;
+  reg     [   PG_ADDR_W-1:0] perf_ptr_reg;
+  reg     [   PG_ADDR_W-1:0] perf_ptr_next;
+  reg     [  `OJV_VPN_W-1:0] perf_vpn_reg;
+  reg     [  `OJV_VPN_W-1:0] perf_vpn_next;
+  reg                        perf_fresh_reg;
+  wire                       pg_rd_en;
+  wire    [  `OJV_PPN_W-1:0] pg_rd_data;
+
+  // Page list writer, at check-pass release
+  wire    [   PG_ADDR_W-1:0] cp_base;
+  reg                        cp_open_reg;
+  reg                        cp_open_next;
+  reg     [       ENT_W-1:0] cp_ent_reg;
+  reg     [       ENT_W-1:0] cp_ent_next;
+  reg     [   PG_ADDR_W-1:0] cp_ptr_reg;
+  reg     [   PG_ADDR_W-1:0] cp_ptr_next;
+  reg     [  `OJV_VPN_W-1:0] cp_vpn_reg;
+  reg     [  `OJV_VPN_W-1:0] cp_vpn_next;
+  reg                        pg_wr_en;
+  reg                        pchk_pulse;
+  reg                        pchk_err;
+  reg                        pg_release;
 
   // Lookup stage
   wire                       line_is_load;
@@ -280,6 +329,9 @@ module ojv_xlat #(
   wire                       head_last;
   wire    [  `OJV_TAG_W-1:0] head_tag;
   wire                       head_is_load;
+  wire                       head_check;
+  wire    [  `OJV_VPN_W-1:0] head_vpn;
+  wire    [`OJV_CAUSE_W-1:0] head_store_cause;
   wire                       head_live;
   wire                       head_drop;
   wire                       head_ready;
@@ -311,7 +363,8 @@ module ojv_xlat #(
       (in_line_kind_reg == `OJV_ITEM_LOAD_END);
   assign line_needs = in_line_valid_reg && !in_line_pre_reg &&
       ((in_line_kind_reg == `OJV_ITEM_LOAD) || (in_line_kind_reg == `OJV_ITEM_STORE));
-  assign line_live = !(kill_valid && line_is_load && kill_mask[in_line_tag_reg]);
+  assign line_live = !(kill_valid && (line_is_load ? kill_mask[in_line_tag_reg] :
+                                      (in_line_check_reg && kill_ent[in_line_ent_reg])));
   assign chk_live = !(kill_valid && kill_ent[in_chk_ent_reg]);
   assign chk_owns = in_chk_valid_reg && (!line_needs || turn_reg);
 
@@ -393,7 +446,7 @@ module ojv_xlat #(
     // A load line on a checked page keeps the check's answer, fault included
     line_push_wait   = 1'b0;
     line_push_status = `OJV_TLB_OK;
-    line_push_ppn    = in_line_ppn_reg;
+    line_push_ppn    = perf_fresh_reg ? pg_rd_data : in_line_ppn_reg;
     if (in_line_pre_reg && (in_line_kind_reg == `OJV_ITEM_LOAD)) begin
       line_push_status = in_line_status_reg;
     end
@@ -407,8 +460,9 @@ module ojv_xlat #(
   // Queued items removed by a kill, and miss-table entries with a live waiter
   always @* begin
     for (i = 0; i < LINE_DEPTH; i = i + 1) begin
-      line_kill[i] = kill_valid && kill_mask[line_tag_mem[i]] &&
-          ((line_kind_mem[i] == `OJV_ITEM_LOAD) || (line_kind_mem[i] == `OJV_ITEM_LOAD_END));
+      line_kill[i] = kill_valid &&
+          (((line_kind_mem[i] == `OJV_ITEM_LOAD) || (line_kind_mem[i] == `OJV_ITEM_LOAD_END)) ?
+           kill_mask[line_tag_mem[i]] : (line_check_mem[i] && kill_ent[line_ent_mem[i]]));
     end
     for (i = 0; i < CHK_DEPTH; i = i + 1) begin
       chk_kill[i] = kill_valid && kill_ent[chk_ent_mem[i]];
@@ -420,9 +474,9 @@ module ojv_xlat #(
   // Input registers
   assign lq_ready = rst_n && (!in_line_valid_reg || line_go);
   assign chk_req_ready = rst_n && (!in_chk_valid_reg || chk_go);
-  assign accept_line = lq_valid && lq_ready && !(kill_valid && kill_mask[lq_tag] &&
-                                                 ((lq_kind == `OJV_ITEM_LOAD) ||
-                                                  (lq_kind == `OJV_ITEM_LOAD_END)));
+  assign accept_line = lq_valid && lq_ready &&
+      !(kill_valid && (((lq_kind == `OJV_ITEM_LOAD) || (lq_kind == `OJV_ITEM_LOAD_END)) ?
+                       kill_mask[lq_tag] : (lq_check && kill_ent[lq_ent])));
   assign accept_chk = chk_req_valid && chk_req_ready && !(kill_valid && kill_ent[chk_req_ent]);
 
   always @* begin
@@ -435,7 +489,7 @@ module ojv_xlat #(
     in_line_vpn_next = in_line_vpn_reg;
     in_line_lidx_next = in_line_lidx_reg;
     in_line_pre_next = in_line_pre_reg;
-    in_line_ppn_next = in_line_ppn_reg;
+    in_line_ppn_next = perf_fresh_reg ? pg_rd_data : in_line_ppn_reg;
     in_line_status_next = in_line_status_reg;
     in_line_bmask_next = in_line_bmask_reg;
     in_line_elem_next = in_line_elem_reg;
@@ -445,6 +499,7 @@ module ojv_xlat #(
     in_line_list_next = in_line_list_reg;
     in_line_ord_next = in_line_ord_reg;
     in_line_pieces_next = in_line_pieces_reg;
+    in_line_check_next = in_line_check_reg;
     if (accept_line) begin
       in_line_valid_next = 1'b1;
       in_line_kind_next = lq_kind;
@@ -454,7 +509,7 @@ module ojv_xlat #(
       in_line_fof_next = lq_fof;
       in_line_vpn_next = lq_va[`OJV_VA_W-1:`OJV_PAGE_OFF_W];
       in_line_lidx_next = lq_va[`OJV_PAGE_OFF_W-1:ROT_W];
-      in_line_pre_next = lq_pre;
+      in_line_pre_next = (lq_pre && !lq_check) || perf_item;
       in_line_ppn_next = lq_ppn;
       in_line_status_next = lq_status;
       in_line_bmask_next = lq_bmask;
@@ -465,6 +520,7 @@ module ojv_xlat #(
       in_line_list_next = lq_list;
       in_line_ord_next = lq_ord;
       in_line_pieces_next = lq_pieces;
+      in_line_check_next = lq_check;
     end
 
     in_chk_valid_next = in_chk_valid_reg && chk_live && !chk_go;
@@ -485,6 +541,33 @@ module ojv_xlat #(
       turn_next = 1'b0;
     end else if (contest && line_go) begin
       turn_next = 1'b1;
+    end
+  end
+
+  // Perform-pass lines of a list store take their page from the page list,
+  // one entry further on every change of virtual page, exactly as the check
+  // pass wrote them. The RAM is read at acceptance and its data lands in the
+  // input register in the next cycle.
+  assign perf_item = (lq_kind == `OJV_ITEM_STORE) && lq_list && !lq_check;
+  assign perf_close = accept_line && lq_last && !lq_check &&
+      ((lq_kind == `OJV_ITEM_STORE) || (lq_kind == `OJV_ITEM_STORE_END));
+  assign pg_rd_en = accept_line && perf_item;
+
+  always @* begin
+    perf_open_next = perf_open_reg;
+    perf_ptr_next  = perf_ptr_reg;
+    perf_vpn_next  = perf_vpn_reg;
+    if (pg_rd_en) begin
+      if (!perf_open_reg) begin
+        perf_ptr_next = perf_base;
+      end else if (lq_va[`OJV_VA_W-1:`OJV_PAGE_OFF_W] != perf_vpn_reg) begin
+        perf_ptr_next = perf_ptr_reg + 1'b1;
+      end
+      perf_vpn_next  = lq_va[`OJV_VA_W-1:`OJV_PAGE_OFF_W];
+      perf_open_next = 1'b1;
+    end
+    if (perf_close) begin
+      perf_open_next = 1'b0;
     end
   end
 
@@ -521,19 +604,28 @@ module ojv_xlat #(
   assign head_last = line_last_mem[line_head];
   assign head_tag = line_tag_mem[line_head];
   assign head_is_load = (head_kind == `OJV_ITEM_LOAD) || (head_kind == `OJV_ITEM_LOAD_END);
-  assign head_drop = fault_valid_reg && head_is_load && (head_tag == fault_tag_reg);
+  assign head_check = line_check_mem[line_head];
+  assign head_vpn = line_vpn_mem[line_head];
+  assign head_drop = fault_valid_reg && (head_is_load || head_check) && (head_tag == fault_tag_reg);
   assign head_ready = !line_head_wait;
   assign head_fault = (line_head_status != `OJV_TLB_OK);
   assign head_cause = (line_head_status == `OJV_TLB_ACCESS_FAULT) ?
       `OJV_CAUSE_LOAD_ACCESS : `OJV_CAUSE_LOAD_PAGE;
+  assign head_store_cause = (line_head_status == `OJV_TLB_ACCESS_FAULT) ?
+      `OJV_CAUSE_STORE_ACCESS : `OJV_CAUSE_STORE_PAGE;
   assign head_line_full = {line_head_ppn, line_lidx_mem[line_head]};
   assign head_line = head_line_full[LINE_W-1:0];
 
   // Release
-  // A faulting load line ends forwarding for its pass: later items of the
-  // same tag are dropped until the pass's last item, which carries the error.
+  // A faulting load line or check-pass line ends forwarding for its pass:
+  // later items of the same tag are dropped until the pass's last item, which
+  // carries the error. Check-pass items never reach st.
   always @* begin
     line_pop         = 1'b0;
+    pg_wr_en         = 1'b0;
+    pchk_pulse       = 1'b0;
+    pchk_err         = 1'b0;
+    pg_release       = 1'b0;
     ld_offer         = 1'b0;
     sl_offer         = 1'b0;
     sl_empty         = 1'b0;
@@ -552,8 +644,10 @@ module ojv_xlat #(
     end else if (head_live && head_drop) begin
       line_pop = 1'b1;
       if (head_last) begin
-        end_pulse        = 1'b1;
-        end_err          = 1'b1;
+        end_pulse        = !head_check;
+        pchk_pulse       = head_check;
+        end_err          = !head_check;
+        pchk_err         = head_check;
         fault_valid_next = 1'b0;
       end
     end else if (head_live) begin
@@ -584,21 +678,89 @@ module ojv_xlat #(
           end_pulse = 1'b1;
         end
         default: begin
-          // A store line whose translation faulted is not sent; if it closes
-          // the pass it still goes out as an end item.
-          if (head_ready) begin
+          if (head_check && head_ready) begin
+            line_pop = 1'b1;
+            if (head_fault) begin
+              abort_pulse = 1'b1;
+              end_elem    = line_elem_mem[line_head];
+              end_cause   = head_store_cause;
+              if (head_last) begin
+                pchk_pulse = 1'b1;
+                pchk_err   = 1'b1;
+              end else begin
+                fault_valid_next = 1'b1;
+                fault_tag_next   = head_tag;
+                fault_elem_next  = line_elem_mem[line_head];
+                fault_cause_next = head_store_cause;
+              end
+            end else begin
+              pg_wr_en   = (head_kind == `OJV_ITEM_STORE) &&
+                  (!cp_open_reg || (head_vpn != cp_vpn_reg));
+              pchk_pulse = head_last;
+            end
+          end else if (head_ready) begin
+            // A store line whose translation faulted is not sent; if it
+            // closes the pass it still goes out as an end item.
             sl_empty = (head_kind == `OJV_ITEM_STORE_END) || head_fault;
             if (head_fault && !head_last) begin
               line_pop = 1'b1;
             end else begin
-              sl_offer = 1'b1;
-              line_pop = sl_ready;
+              sl_offer   = 1'b1;
+              line_pop   = sl_ready;
+              pg_release = sl_ready && head_last;
             end
           end
         end
       endcase
     end
   end
+
+  // Page list writer: the first page of a check pass goes to the store's base
+  // entry, and every later change of virtual page to the next entry
+  always @* begin
+    cp_open_next = cp_open_reg;
+    cp_ent_next  = cp_ent_reg;
+    cp_ptr_next  = cp_ptr_reg;
+    cp_vpn_next  = cp_vpn_reg;
+    if (kill_valid && kill_ent[cp_ent_reg]) begin
+      cp_open_next = 1'b0;
+    end
+    if (pg_wr_en) begin
+      cp_open_next = 1'b1;
+      cp_ent_next  = line_ent_mem[line_head];
+      cp_ptr_next  = cp_open_reg ? (cp_ptr_reg + 1'b1) : cp_base;
+      cp_vpn_next  = head_vpn;
+    end
+    if (pchk_pulse) begin
+      cp_open_next = 1'b0;
+    end
+  end
+
+  ojv_xlat_plist #(
+      .NUM_OPS(NUM_OPS),
+      .DEPTH  (PG_DEPTH)
+  ) u_plist (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .alloc_valid  (pg_alloc_valid),
+      .alloc_ent    (pg_alloc_ent),
+      .alloc_count  (pg_alloc_count),
+      .free_count   (pg_free),
+      .release_valid(pg_release),
+      .release_ent  (line_ent_mem[line_head]),
+      .kill_valid   (kill_valid),
+      .kill_ent     (kill_ent),
+      .wr_base_ent  (line_ent_mem[line_head]),
+      .wr_base      (cp_base),
+      .rd_base_ent  (lq_ent),
+      .rd_base      (perf_base),
+      .wr_en        (pg_wr_en),
+      .wr_addr      (cp_ptr_next),
+      .wr_data      (line_head_ppn),
+      .rd_en        (pg_rd_en),
+      .rd_addr      (perf_ptr_next),
+      .rd_data      (pg_rd_data)
+  );
 
   // Check queue
   ojv_xlat_pend #(
@@ -639,11 +801,17 @@ module ojv_xlat #(
       in_chk_valid_reg  <= 1'b0;
       turn_reg          <= 1'b0;
       fault_valid_reg   <= 1'b0;
+      perf_open_reg     <= 1'b0;
+      perf_fresh_reg    <= 1'b0;
+      cp_open_reg       <= 1'b0;
     end else begin
       in_line_valid_reg <= in_line_valid_next;
       in_chk_valid_reg  <= in_chk_valid_next;
       turn_reg          <= turn_next;
       fault_valid_reg   <= fault_valid_next;
+      perf_open_reg     <= perf_open_next;
+      perf_fresh_reg    <= pg_rd_en;
+      cp_open_reg       <= cp_open_next;
     end
     in_line_kind_reg   <= in_line_kind_next;
     in_line_last_reg   <= in_line_last_next;
@@ -663,6 +831,7 @@ module ojv_xlat #(
     in_line_list_reg   <= in_line_list_next;
     in_line_ord_reg    <= in_line_ord_next;
     in_line_pieces_reg <= in_line_pieces_next;
+    in_line_check_reg  <= in_line_check_next;
     in_chk_ent_reg     <= in_chk_ent_next;
     in_chk_page_reg    <= in_chk_page_next;
     in_chk_vpn_reg     <= in_chk_vpn_next;
@@ -670,6 +839,11 @@ module ojv_xlat #(
     fault_tag_reg      <= fault_tag_next;
     fault_elem_reg     <= fault_elem_next;
     fault_cause_reg    <= fault_cause_next;
+    perf_ptr_reg       <= perf_ptr_next;
+    perf_vpn_reg       <= perf_vpn_next;
+    cp_ent_reg         <= cp_ent_next;
+    cp_ptr_reg         <= cp_ptr_next;
+    cp_vpn_reg         <= cp_vpn_next;
   end
 
   // Queue payload storage, not reset
@@ -689,6 +863,8 @@ module ojv_xlat #(
       line_list_mem[line_tail] <= in_line_list_reg;
       line_ord_mem[line_tail] <= in_line_ord_reg;
       line_pieces_mem[line_tail] <= in_line_pieces_reg;
+      line_check_mem[line_tail] <= in_line_check_reg;
+      line_vpn_mem[line_tail] <= in_line_vpn_reg;
     end
     if (chk_push) begin
       chk_ent_mem[chk_tail]  <= in_chk_ent_reg;
@@ -730,6 +906,12 @@ module ojv_xlat #(
   assign sl_list = line_list_mem[line_head];
   assign sl_ord = line_ord_mem[line_head];
   assign sl_pieces = line_pieces_mem[line_head];
+
+  assign pchk_valid = pchk_pulse;
+  assign pchk_ent = line_ent_mem[line_head];
+  assign pchk_fault = pchk_err;
+  assign pchk_elem = pchk_err ? end_elem : {`OJV_ELEM_W{1'b0}};
+  assign pchk_cause = pchk_err ? end_cause : {`OJV_CAUSE_W{1'b0}};
 
   assign chk_rsp_ent = chk_ent_mem[chk_head];
   assign chk_rsp_page = chk_page_mem[chk_head];

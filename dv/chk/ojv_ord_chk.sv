@@ -4,7 +4,8 @@
 module ojv_ord_chk #(
     parameter NUM_OPS   = 8,
     parameter NUM_SLOTS = 32,
-    parameter NUM_IMGS  = 16
+    parameter NUM_IMGS  = 16,
+    parameter PG_DEPTH  = 1024
 ) (
     input logic clk,
     input logic rst_n,
@@ -61,6 +62,13 @@ module ojv_ord_chk #(
     input logic                       st_done_valid,
     input logic [$clog2(NUM_OPS)-1:0] st_done_ent,
 
+    input logic [ $clog2(PG_DEPTH):0] pg_free,
+    input logic                       pg_alloc_valid,
+    input logic [$clog2(NUM_OPS)-1:0] pg_alloc_ent,
+    input logic [ $clog2(PG_DEPTH):0] pg_alloc_count,
+    input logic                       pchk_valid,
+    input logic [$clog2(NUM_OPS)-1:0] pchk_ent,
+
     input logic                    cpl_valid,
     input logic                    cpl_ready,
     input logic [  `OJV_TAG_W-1:0] cpl_tag,
@@ -74,6 +82,10 @@ module ojv_ord_chk #(
     input logic [        NUM_OPS-1:0] valid_reg,
     input logic [        NUM_OPS-1:0] committed_reg,
     input logic [        NUM_OPS-1:0] started_reg,
+    input logic [        NUM_OPS-1:0] cstarted_reg,
+    input logic [        NUM_OPS-1:0] pchecked_reg,
+    input logic [        NUM_OPS-1:0] wide_reg,
+    input logic [        NUM_OPS-1:0] captured_reg,
     input logic [        NUM_OPS-1:0] pass_ended_reg,
     input logic [        NUM_OPS-1:0] store_vec,
     input logic [        NUM_OPS-1:0] pend0_reg,
@@ -181,14 +193,35 @@ module ojv_ord_chk #(
   )]);
   a_nxt_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
-      nxt_valid |-> valid_reg[nxt_ent] && !started_reg[nxt_ent] && !kill_ent[nxt_ent]);
+      nxt_valid |-> valid_reg[nxt_ent] && !kill_ent[nxt_ent] &&
+                    (nxt_pass == `OJV_PASS_CHECK ? !cstarted_reg[nxt_ent] : !started_reg[nxt_ent]));
   a_nxt_perform :
   assert property (@(posedge clk) disable iff (!rst_n)
-      nxt_valid && store_vec[nxt_ent] |-> nxt_pass == `OJV_PASS_PERFORM &&
-                                          committed_reg[nxt_ent] && completed_reg[nxt_ent]);
+      nxt_valid && store_vec[nxt_ent] && nxt_pass != `OJV_PASS_CHECK |->
+          nxt_pass == `OJV_PASS_PERFORM && committed_reg[nxt_ent] && completed_reg[nxt_ent]);
+  a_nxt_check :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      nxt_valid && nxt_pass == `OJV_PASS_CHECK |->
+          store_vec[nxt_ent] && wide_reg[nxt_ent] && captured_reg[nxt_ent] &&
+          !committed_reg[nxt_ent] && nxt_limit == nxt_rec[`OJV_OP_EVL]);
   a_pass_done :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pass_done_valid |-> valid_reg[pass_done_ent] && started_reg[pass_done_ent]);
+      pass_done_valid |-> valid_reg[pass_done_ent] &&
+                          (started_reg[pass_done_ent] || cstarted_reg[pass_done_ent]));
+
+  // Page list of list stores
+  a_pg_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pg_alloc_valid |-> st_alloc_valid && pg_alloc_ent == st_alloc_ent &&
+                         pg_alloc_count <= pg_free);
+  a_pchk_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pchk_valid && valid_reg[pchk_ent] |-> store_vec[pchk_ent] && wide_reg[pchk_ent] &&
+                                            cstarted_reg[pchk_ent] && !pchecked_reg[pchk_ent]);
+  a_list_cpl :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_valid && store_vec[cpl_ent_reg] && wide_reg[cpl_ent_reg] |->
+          pchecked_reg[cpl_ent_reg] && captured_reg[cpl_ent_reg]);
   a_st_done :
   assert property (@(posedge clk) disable iff (!rst_n)
       st_done_valid |-> store_vec[st_done_ent] && committed_reg[st_done_ent] &&
@@ -305,7 +338,8 @@ endmodule
 bind ojv_ord ojv_ord_chk #(
     .NUM_OPS  (NUM_OPS),
     .NUM_SLOTS(NUM_SLOTS),
-    .NUM_IMGS (NUM_IMGS)
+    .NUM_IMGS (NUM_IMGS),
+    .PG_DEPTH (PG_DEPTH)
 ) u_ord_chk (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -356,6 +390,12 @@ bind ojv_ord ojv_ord_chk #(
     .cap_hi         (cap_hi),
     .st_done_valid  (st_done_valid),
     .st_done_ent    (st_done_ent),
+    .pg_free        (pg_free),
+    .pg_alloc_valid (pg_alloc_valid),
+    .pg_alloc_ent   (pg_alloc_ent),
+    .pg_alloc_count (pg_alloc_count),
+    .pchk_valid     (pchk_valid),
+    .pchk_ent       (pchk_ent),
     .cpl_valid      (cpl_valid),
     .cpl_ready      (cpl_ready),
     .cpl_tag        (cpl_tag),
@@ -366,6 +406,10 @@ bind ojv_ord ojv_ord_chk #(
     .valid_reg      (valid_reg),
     .committed_reg  (committed_reg),
     .started_reg    (started_reg),
+    .cstarted_reg   (cstarted_reg),
+    .pchecked_reg   (pchecked_reg),
+    .wide_reg       (wide_reg),
+    .captured_reg   (captured_reg),
     .pass_ended_reg (pass_ended_reg),
     .store_vec      (store_vec),
     .pend0_reg      (pend0_reg),

@@ -5,7 +5,8 @@ module ojv_xlat_chk #(
     parameter VLEN        = 512,
     parameter NUM_OPS     = 8,
     parameter TLB_CREDITS = 4,
-    parameter PA_W        = 48
+    parameter PA_W        = 48,
+    parameter PG_DEPTH    = 1024
 ) (
     input logic clk,
     input logic rst_n,
@@ -82,6 +83,14 @@ module ojv_xlat_chk #(
 
     input logic idle,
 
+    input logic                      lq_check,
+    input logic [$clog2(PG_DEPTH):0] pg_free,
+    input logic                      pg_alloc_valid,
+    input logic [$clog2(PG_DEPTH):0] pg_alloc_count,
+    input logic                      pchk_valid,
+    input logic                      pchk_fault,
+    input logic [  `OJV_CAUSE_W-1:0] pchk_cause,
+
     // Internal queue levels and moves
     input logic       line_push,
     input logic       line_pop,
@@ -93,7 +102,12 @@ module ojv_xlat_chk #(
     input logic       chk_head_valid,
     input logic [3:0] line_count,
     input logic [2:0] chk_count,
-    input logic [2:0] sent_count
+    input logic [2:0] sent_count,
+
+    // Release of check-pass items
+    input logic                  head_check,
+    input logic [`OJV_TAG_W-1:0] head_tag,
+    input logic                  pg_wr_en
 );
 
   localparam ROT_W = $clog2(VLEN / 8);
@@ -241,8 +255,8 @@ module ojv_xlat_chk #(
         end
       end
 
-      // Arrivals
-      if (lq_valid && lq_ready) begin
+      // Arrivals; check-pass items are watched by the assertions below only
+      if (lq_valid && lq_ready && !lq_check) begin
         items.push_back('{kind: lq_kind, last: lq_last, ent: lq_ent, tag: lq_tag,
                         lidx: lq_va[`OJV_PAGE_OFF_W-1:ROT_W], bmask: lq_bmask, elem: lq_elem,
                         pre: lq_pre, ppn: lq_ppn, status: lq_status,
@@ -291,7 +305,8 @@ module ojv_xlat_chk #(
       // One abort per pass
       for (int t = 0; t < `OJV_NUM_TAGS; t++) begin
         seen_kill = kill_valid && kill_mask[t];
-        if (seen_kill || (wbe_end_valid && wbe_end_tag == 6'(t))) begin
+        if (seen_kill || (wbe_end_valid && wbe_end_tag == 6'(t)) ||
+            (pchk_valid && head_tag == 6'(t))) begin
           aborted[t] <= 1'b0;
         end else if (abort_valid && abort_tag == 6'(t)) begin
           aborted[t] <= 1'b1;
@@ -470,6 +485,25 @@ NUM_OPS
   assert property (@(posedge clk) disable iff (!rst_n)
     chk_rsp_valid |-> chk_rsp_status != `OJV_TLB_RETRY);
 
+  // Check passes of list stores
+  a_check_not_st :
+  assert property (@(posedge clk) disable iff (!rst_n) sl_valid |-> !head_check);
+
+  a_pchk_from_check :
+  assert property (@(posedge clk) disable iff (!rst_n) pchk_valid |-> head_check);
+
+  a_pchk_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pchk_valid && pchk_fault |->
+        pchk_cause == `OJV_CAUSE_STORE_PAGE || pchk_cause == `OJV_CAUSE_STORE_ACCESS);
+
+  a_pg_write_check :
+  assert property (@(posedge clk) disable iff (!rst_n) pg_wr_en |-> head_check);
+
+  a_pg_alloc_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pg_alloc_valid |-> pg_alloc_count <= pg_free);
+
   // Idle and fence
   a_idle_no_credit :
   assert property (@(posedge clk) disable iff (!rst_n) idle |-> in_flight == 0 && !m_tlb_valid);
@@ -501,7 +535,8 @@ bind ojv_xlat ojv_xlat_chk #(
     .VLEN       (VLEN),
     .NUM_OPS    (NUM_OPS),
     .TLB_CREDITS(TLB_CREDITS),
-    .PA_W       (PA_W)
+    .PA_W       (PA_W),
+    .PG_DEPTH   (PG_DEPTH)
 ) u_xlat_chk (
     .*,
     .line_count(u_line_pend.count_reg),
