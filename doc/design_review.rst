@@ -44,12 +44,12 @@ First review
      - ``vluxei64`` at LMUL 1 paid the two-cycle VRF read and the scheduling per op: 2.0 elements per cycle against 2.5.
      - target missed
      - ord names the next op during the current pass and the AGU prefetches its mask and first index register.
-     - ``perf_gather_8in2_lmul1``, ``perf_gather_8in2_lmul1_masked``, ``perf_gather_8in2_lmul8``, ``perf_gather_8in2_lmul8_masked``, known issues until gathers are built
+     - ``perf_gather_8in2_lmul1``, ``perf_gather_8in2_lmul1_masked``, ``perf_gather_8in2_lmul8``, ``perf_gather_8in2_lmul8_masked``, passing (2.55 elements per cycle); the element engine's unit testbench measures short gathers back to back at the piece stream
    * - R7
      - A kill in the same cycle as the killed op's last beat: the beat was queued, missed the one-cycle kill and was applied after the tag was reused. A late beat after a watchdog timeout did the same. A kill also needed 64 reads of a one-port RAM.
      - data corruption
      - Per-ID tag and discard bit in flops. A kill sets the discard bit of every unfreed ID of a killed tag, including an AR waiting for ARREADY, and wb gates writes and counts on it.
-     - rtrk unit test (kill in the cycle of the last beat); top-level tests ``kill_last_beat``, ``kill_inflight`` and ``kill_arready_low``, and the gather form ``kill_last_beat_reuse`` (a known issue until gathers are built); the timeout case is planned with the watchdog
+     - rtrk unit test (kill in the cycle of the last beat); top-level tests ``kill_last_beat``, ``kill_inflight`` and ``kill_arready_low``, and the gather form ``kill_last_beat_reuse``; the timeout case is planned with the watchdog
    * - R8
      - A load fills the page cache for a read-only page, and a younger store hits that entry and writes without a permission check.
      - data corruption
@@ -59,7 +59,7 @@ First review
      - A random gather needs about 0.82 TLB requests per cycle. With credits returned a cycle late, a 4-cycle TLB gives only 0.80.
      - target missed (minor)
      - A credit is reused in the cycle its reply arrives. The target runs use a 2-cycle TLB.
-     - ``perf_gather_random`` and ``perf_gather_random_tlb4``, known issues until gathers are built
+     - ``perf_gather_random`` and ``perf_gather_random_tlb4``, passing (0.977 elements per cycle with either TLB)
 
 Second review
 -------------
@@ -82,7 +82,7 @@ Second review
      - ``vluxei64.v v8, (x10), v8`` traps at element 3 after elements 4 to 7 were written, so the resumed instruction reads loaded data as indices.
      - wrong result
      - Vector issue passes the previous physical destination group on ``s_disp_vdold`` and keeps it until commit. Before an indexed load reports a trap at e, wb restores the destination elements at and above e from that group.
-     - ``gather_trap_vd_is_vs2`` (trap at element 3, then resumed), a known issue until gathers are built; the reference model requires the restored values above every indexed-load trap
+     - ``gather_trap_vd_is_vs2`` (trap at element 3, then resumed), passing; the rtrk unit testbench also sends list loads that trap on a read error through rtrk and wb, with kills and tag reuse around their restores. The reference model requires the restored values above every indexed-load trap.
    * - S3
      - A committed strided store is translated again at perform time; after an eviction and a page-table change the new walk faults or returns another frame.
      - data corruption
@@ -92,7 +92,7 @@ Second review
      - An ordered indexed store writes data to line A and a flag to line B; the two writes have different AXI IDs and may be performed in either order.
      - ordering
      - For ordered indexed ops each line is issued only after the previous line's R or B has arrived.
-     - ``ordered_scatter_b_wait`` (first B held, each AW after the B before) and ``ordered_gather_no_overtake`` (first R held, each AR after the R before), known issues until ordered indexed ops are built
+     - ``ordered_gather_no_overtake`` (first R held, each AR after the R before), passing, and the rtrk unit tests ``ordered_chain`` and ``ordered_kill`` and the ``life`` proof on the read side; ``ordered_scatter_b_wait`` (first B held, each AW after the B before) is a known issue until scatters are built
    * - S5
      - A killed load's TLB request is still outstanding when a fence is accepted; the late reply refills the page cache with a translation from before the fence.
      - data corruption
@@ -132,27 +132,27 @@ The Murphi models (see Protocol model) found no violation of the rules in the un
      - A contiguous load's check faults on page 0, so the page adds no range. The page table then maps page 0 to the frame of an older committed store whose B is held, with no fence. A pass that translates the page again reads that frame before the store's write and completes as done.
      - data corruption
      - A checked load never translates its checked pages again. A page whose check faulted sends no line and traps at its lowest active element in the pass.
-     - planned directed test (case G4 of the protocol model)
+     - ``load_fault_at_check_then_mapped`` (case G4 of the protocol model)
    * - P4
      - A gather's restore request waits while the AGU runs another load's pass whose agnostic fill waits for wb. If wb refuses fills while the request waits, the pass never ends and the AGU never takes the request.
      - deadlock
      - wb keeps accepting fills and consuming beats of every tag while a restore request waits.
-     - ``gather_fault_with_fill`` (case G5), a known issue until gathers are built
+     - ``pm_g5_restore_with_fill`` and ``gather_fault_with_fill`` (case G5), known issues until gathers are built
    * - P5
      - A tag's restore information outlives its gather, so a unit-stride load that reuses the tag and traps is restored from the old VDOLD. Related slips: completing at the acceptance of the last restore fill, and a restore job that survives the kill of its tag.
      - wrong result
      - wb clears the restore information at completion and kill and completes after the last restore write. The AGU drops a killed tag's restore job, port-A read and offered fill in the kill cycle.
-     - ``restore_tag_reuse`` (G6), ``restore_kill_reuse`` (G8) and the LMUL-2 rounds of ``gather_straddle_fault`` (G7, where the VRF monitor fails any write after the completion), known issues until gathers are built
+     - ``pm_g6_restore_info_cleared`` and ``restore_tag_reuse`` (G6), ``pm_g7_cpl_after_restore_write`` and the LMUL-2 rounds of ``gather_straddle_fault`` (G7, where the VRF monitor fails any write after the completion), ``pm_g8_killed_restore_reuse`` and ``restore_kill_reuse`` (G8), known issues until gathers are built
    * - P6
      - ord allocates an entry and writes its age row but leaves its column in the other rows, so an older list load is held by a younger store that can never commit first.
      - deadlock
      - Allocation clears the entry's column in every other row.
-     - ``list_load_between_stores`` (case G10), a known issue until gathers are built
+     - ``pm_g10_younger_store_no_hold`` and ``list_load_between_stores`` (case G10), with ``pm_g11_list_waits_committed_store`` and ``gather_after_held_store`` (G11) for the hold it must keep, known issues until list loads are built
    * - P7
      - rtrk clears its ordered-read register on a read timeout or on a kill, so the next ordered line is issued before the outstanding beat.
      - ordering
      - The register is cleared only by the R beat of its ID.
-     - ``ordered_gather_kill_reuse`` (G2), a known issue until ordered gathers are built; G1 is planned with the read watchdog
+     - ``pm_g1_ordered_timeout_next_ar`` (G1) and ``pm_g2_ordered_kill_reuse`` and ``ordered_gather_kill_reuse`` (G2), known issues until ordered gathers and, for G1, the read watchdog are built
 
 Later changes
 -------------
@@ -175,9 +175,9 @@ Later changes
      - A load whose page check faults gets no range for that page. Case: a younger load overlaps an older store only on a page that faults for the load. Its pass takes that page's fault from the check and never translates the page again (L3), so no byte of that page is read.
      - none
      - adopted
-     - the random fault tests, which mix stores, loads and faulting pages; no directed test isolates this case yet
+     - top-level test ``load_fault_at_check_then_mapped``, which maps the faulted page valid before the pass; the random fault tests
    * - L3
      - A load whose pages were checked reads with the frames and statuses of its check and never translates those pages again, as a store's perform pass does. Before this change its pass translated every line again. Case: older store S writes physical line X, and load L's page P is checked, maps to frame Z and so L is not held. Before L's pass, P leaves the page cache and now maps X (a PTE changed without a fence, or a page whose check faulted is valid on the new walk, because faults are not cached). L then read X before S had written it. Cases worked through: a load checked on one page of two, because the older store left before page 1 was sent (page 1 is translated in the pass, and no older store is left to order against); page 0 faulted and page 1 fine (the pass traps at the lowest active element on page 0, or reads only page 1 when page 0 has no active element); fault-only-first (a fault on page 1 trims ``vl`` to the lowest active element there); a kill during the pass (its items are dropped by tag as before); the element that straddles both pages (its bytes on page 1 are in the first line of page 1, whose lowest element it is, so a page-1 fault binds to it).
      - data corruption
      - adopted
-     - the assertions ``a_nxt_load_pages`` and ``a_nxt_load_checked`` in the ord checker and ``a_given_page`` in the xlat checker, in every top-level run; no directed test of a remap between check and pass is in the suite yet
+     - the assertions ``a_nxt_load_pages`` and ``a_nxt_load_checked`` in the ord checker and ``a_given_page`` in the xlat checker, in every top-level run; top-level tests ``load_remap_after_check`` (the page is evicted from the page cache and remapped onto the store's frame between check and pass) and ``load_fault_at_check_then_mapped``, both of which failed on the RTL before this change

@@ -158,9 +158,64 @@ List loads are *wide* in ``ord``: they are held until every older store has left
 
 Agnostic fills of list loads are produced by the element engine in the same form as the contiguous engine's: one fill per data register with agnostic bytes, where register ``VD + r`` holds field ``r >> DEMUL`` for segments ``((r mod 2^DEMUL) x 64) >> EEW`` onward, and bytes past ``EVL`` (tail, ``VTA``) or of masked-off segments (``VMA``) are agnostic.
 
-Inside the AGU, the element engine (``ojv_agu_elem``) hands pieces to the coalescer (``ojv_agu_coal``) on a *piece stream*, one beat per cycle with ``ps_valid``/``ps_ready``. A beat carries the pass header (``ps_ent``, ``ps_tag``, ``ps_kind`` = ``OJV_ITEM_LOAD`` or ``OJV_ITEM_STORE``, ``ps_fof``, ``ps_ord``, ``ps_window`` for unordered indexed coalescing, ``ps_reg`` = ``VD``) and up to four pieces in walk order, each with its valid bit in ``ps_pvalid``, its line address (virtual address bits 63 to 6) in ``ps_line`` and its fields in ``ps_piece``. ``ps_last`` marks the pass's last beat, which may carry no piece. The engine sends ``ps_last`` only after every fill of the pass has been accepted by ``wb``. The coalescer turns a pass's beats into line items and sends exactly one item with ``lq_last`` per pass: its last line, or an end item when no line is left. Both stop at once for a killed entry or tag. After an ``abort`` from ``xlat`` the engine stops walking and sends a ``ps_last`` beat with no piece; the coalescer may drop the pass's open lines, because each of them holds only elements above the faulting one.
+Inside the AGU, the element engine (``ojv_agu_elem``) hands pieces to the coalescer (``ojv_agu_coal``) on a *piece stream*, one beat per cycle with ``ps_valid``/``ps_ready``. A beat carries the pass header (``ps_ent``, ``ps_tag``, ``ps_kind`` = ``OJV_ITEM_LOAD`` or ``OJV_ITEM_STORE``, ``ps_fof``, ``ps_ord``, ``ps_window`` for unordered indexed coalescing, ``ps_reg`` = ``VD``, ``ps_check`` for the check pass of a list store) and up to four pieces in walk order, each with its valid bit in ``ps_pvalid``, its line address (virtual address bits 63 to 6) in ``ps_line`` and its fields in ``ps_piece``. ``ps_last`` marks the pass's last beat, which may carry no piece. The engine sends ``ps_last`` only after every fill of the pass has been accepted by ``wb``. The coalescer turns a pass's beats into line items and sends exactly one item with ``lq_last`` per pass: its last line, or an end item when no line is left. Both stop at once for a killed entry or tag. After an ``abort`` from ``xlat`` the engine stops walking and sends a ``ps_last`` beat with no piece; the coalescer may drop the pass's open lines, because each of them holds only elements above the faulting one.
 
 The AGU top runs one pass at a time. A pass is taken by the contiguous engine or the element engine according to its op, and it is not started while the other engine still has items of an earlier pass to send, so the items of one pass stay consecutive on the line stream.
+
+Element engine
+~~~~~~~~~~~~~~
+
+The element engine (``ojv_agu_elem``) takes a pass into one of three setup entries as soon as one is free, so it runs up to three passes ahead of its walker. An entry reads the mask register (``VMASK``, loads with ``VM`` = 0) and then the index register that holds element ``VSTART`` (indexed loads) through port A, one read per cycle for the whole engine. The walker's own reads of the later index registers go first, then the entries, oldest first. On the port-A arbiter the contiguous engine goes before the element engine, and the AGU side alternates with ``st`` when both ask. An entry is loaded into the walker when its reads have landed and the fill generator has taken the op. With the reads this far ahead, short gathers (``vluxei64`` at LMUL 1, eight elements) start every two cycles.
+
+The walker sends one group of four lanes per cycle to the address pipe. How the lanes map to field elements depends on ``NF``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fields
+     - Lanes per group
+     - Cycles per segment
+   * - 1
+     - four segments, field 0
+     - 1/4
+   * - 2
+     - two segments, fields 0 and 1
+     - 1/2
+   * - 3 or 4
+     - one segment, fields 0 to ``NF``
+     - 1
+   * - 5 to 8
+     - one segment, fields 0 to 3, then 4 to ``NF``
+     - 2
+
+Groups start at a multiple of their segment count, so the first group of a pass with ``VSTART`` above 0 can have empty lanes below ``VSTART``. Lanes at or above the limit, masked off or past ``NF`` are empty too, and a group with no active lane and not the last of its pass is not sent. A strided pass keeps a running address and adds 1 to 3 times ``STRIDE`` per lane (the triple is added once when the pass is taken). When it resumes from ``VSTART`` above 0, the walker first multiplies the aligned ``VSTART`` by ``STRIDE`` one bit per cycle, ten cycles in all, before its first group. Unit-stride segment passes walk as strided passes with a stride of ``(NF + 1) << EEW``. An indexed pass adds each zero-extended index to ``BASE``.
+
+The address pipe has three stages (the lane operand add, the field offset add, and the line cut) and a beat register. A group without a split element leaves as one beat with lane k in piece k. A group with a split element leaves as two beats: lanes 0 and 1 with their second pieces (``{lane 0, lane 0 second piece, lane 1, lane 1 second piece}``), then lanes 2 and 3. So a beat can have gaps in ``ps_pvalid``; an unused piece and its ``ps_line`` field are all zero. A beat other than the pass's last always has a piece.
+
+The fill generator is offered an op when the entry's mask has landed and the generator is not busy, so a busy generator always works on the op that started last, and the beat with ``ps_last`` waits while the generator is busy with its pass. ``ri_valid`` for an indexed load is sent in the cycle after the op enters the walker.
+
+Coalescer
+~~~~~~~~~
+
+The coalescer (``ojv_agu_coal``) keeps a ring of eight line slots. A piece whose line matches an open slot is appended to that slot in place, and any other piece opens the slot at the tail of the ring. Closed slots wait at the head for the output register, which sends one item per cycle. We place a beat in one cycle as long as it needs at most one new slot, and a beat whose pieces open two new lines takes two cycles. An 8-element window that falls in two lines therefore takes at most three cycles (2.67 elements per cycle), and random indices go at one piece per cycle, which is also the output rate.
+
+Open lines close lazily: at the first piece of the next window, when a new line needs the place of the oldest one, or at the end of the pass. This gives the same items as closing them at the end of the window. In an unordered window, a piece whose line already holds 8 pieces closes that line and every line opened before it, then opens a new line, so items still leave in the order their lines were opened. In a run, a full line simply closes. The newest line of a pass stays open until the ``ps_last`` beat has been placed and then takes ``lq_last``; a pass that placed no piece ends with an end item.
+
+A kill drops the killed slots, the held beats and the output item in the kill cycle, and a killed slot leaves the ring as a one-cycle bubble. The coalescer does not take ``abort``: the engine's empty ``ps_last`` beat closes the open lines, and ``xlat`` drops those whose elements all lie above the fault. ``busy`` is high while the coalescer holds a beat, a slot or an item. Each item carries its pass's ``ps_check`` as ``lq_check``, because the items of a check pass can still be in the ring when the next pass starts. ``lq_pre``, ``lq_ppn``, ``lq_rel`` and ``lq_rot`` of list items are driven by the AGU top.
+
+The fill generator (``ojv_agu_lfill``) takes the op record and the mask register of a load pass and sends the pass's agnostic fills in register order. It looks at one register per cycle and skips registers without an agnostic byte. A store, or a load with no agnostic policy in effect (``VTA`` clear, and ``VMA`` clear or the op unmasked), is taken without a cycle of work. ``busy`` stays high until the last fill has been taken, so the engine can hold back ``ps_last`` on it. A kill of the op's tag drops the op and its pending fill.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``lf_valid``, ``lf_ready``
+     - a load pass's op for the fill generator
+   * - ``lf_rec``, ``lf_mask``
+     - its op record and the value of its mask register (``VMASK``), read by the engine; held by the generator after the handshake
+   * - ``busy`` (both modules)
+     - a beat, slot, item, op or fill is still held
 
 List stores
 -----------
@@ -198,12 +253,16 @@ Perform items read the page list when ``xlat`` accepts them, so the RAM's read l
 
 In ``ord`` a list store is wide. Its check pass becomes a candidate once capture has ended and is named with ``nxt_pass`` = ``OJV_PASS_CHECK`` and ``nxt_limit`` = ``EVL``, in age order with the load passes. The AGU's ``pass_done`` of a check pass changes nothing in ``ord``. The store completes when both ``cap_done`` and ``pchk`` have arrived, with a trap at ``pchk_elem`` when ``pchk_fault`` is set. Its perform pass is named after commit with ``nxt_limit`` set to the trap element, else ``EVL``, and the store leaves at ``st_done`` like any other store.
 
-*Assembly.* ``st`` builds each list line from its pieces: piece bytes come from data slot ``REL`` of the store at register bytes ``RBY`` onward and go to line bytes ``OFF`` onward, in piece order so that a later piece overwrites an earlier one on a common byte, and ``sl_bmask`` gives ``WSTRB``. A line that needs several slots reads them one per cycle. A list store frees its slots and images when its perform pass ends, or when it is killed.
+*Assembly.* ``st`` builds each list line from its pieces: piece bytes come from data slot ``REL`` of the store at register bytes ``RBY`` onward and go to line bytes ``OFF`` onward, in piece order so that a later piece overwrites an earlier one on a common byte, and ``sl_bmask`` gives ``WSTRB``. A line that needs several slots reads them one per cycle: it takes one cycle per distinct ``REL`` among its valid pieces, read in ascending ``REL`` order, and an end item takes one cycle. With room in the line queue, a line whose eight pieces come from four registers therefore holds ``sl_ready`` low for the three cycles after it is accepted. A list store frees its slots and images when its perform pass ends, or when it is killed.
 
 Destination restore of indexed loads
 ------------------------------------
 
-At the start of every indexed load pass the AGU sends ``ri_valid`` with ``ri_tag``, ``ri_vd``, ``ri_vdold``, ``ri_eew``, ``ri_demul``, ``ri_nregs``; ``wb`` keeps them per tag. When such a load is about to complete with a trap at element ``e`` (not a fault-only-first trim), ``wb`` first raises ``rs_req_valid`` with ``rs_req_tag``, ``rs_req_elem``, ``rs_req_vd``, ``rs_req_vdold``, ``rs_req_eew``, ``rs_req_demul``, ``rs_req_nregs`` and waits for ``rs_req_ready``. The AGU takes the request between passes (before naming a new pass), reads ``VDOLD + r`` for ``r`` = 0 to ``NREGS - 1`` through port A and sends exactly ``NREGS`` restore fills, ``fl_restore`` set, with ``fl_data`` the register read and ``fl_bmask`` the bytes of field elements at and above ``e`` in register ``VD + r`` (bytes from ``(e << EEW) - ((r mod 2^DEMUL) x 64)`` onward, clipped to 0 and 64, possibly none). ``wb`` writes each restore fill and completes the load with its trap after the last one. A kill of the tag drops the request, the remaining restore fills and the completion.
+At the start of every indexed load pass the AGU sends ``ri_valid`` with ``ri_tag``, ``ri_vd``, ``ri_vdold``, ``ri_eew``, ``ri_demul``, ``ri_nregs``; ``wb`` keeps them per tag. When such a load is about to complete with a trap at element ``e`` (not a fault-only-first trim), ``wb`` first raises ``rs_req_valid`` with ``rs_req_tag``, ``rs_req_elem``, ``rs_req_vd``, ``rs_req_vdold``, ``rs_req_eew``, ``rs_req_demul``, ``rs_req_nregs`` and waits for ``rs_req_ready``. The AGU takes the request between passes (before naming a new pass), reads ``VDOLD + r`` for ``r`` = 0 to ``NREGS - 1`` through port A and sends exactly ``NREGS`` restore fills, ``fl_restore`` set, with ``fl_data`` the register read and ``fl_bmask`` the bytes of field elements at and above ``e`` in register ``VD + r`` (bytes from ``(e << EEW) - ((r mod 2^DEMUL) x 64)`` onward, clipped to 0 and 64, possibly none). ``wb`` writes each restore fill and completes the load with its trap after the last one. A kill of the tag drops the request, the remaining restore fills and the completion. The AGU takes no new pass while ``rs_req_valid`` is high or a restore runs, and it raises ``rs_req_ready`` only when both engines, the coalescer and the fill generator hold nothing. It then reads one old register at a time: a read is issued once the previous restore fill has been taken, so the first fill comes three cycles after ``rs_req_ready`` at the earliest. Restore fills have the lowest priority on the fill port.
+
+In ``wb`` the fields sit in ``ojv_wb_rest`` with a flag per tag. The flag is cleared when the tag's completion is taken and when the tag is killed, and an ``ri_valid`` in the cycle of a kill of its tag is ignored, so a tag reused after a kill starts clean. The restore decision is made when the tag reaches the head of ``wb``'s completion queues: a trap (not a fault-only-first trim) of a flagged tag moves the tag into the single restore slot instead of the completion output register. ``rs_req_valid`` rises in the next cycle, is registered and stays high with stable fields until ``rs_req_ready``. It is low in any cycle in which ``kill_mask`` holds its tag. While the slot is busy, a second tag that needs a restore waits at the head and the completions behind it wait too.
+
+Restore fills are matched against the slot: a fill with ``fl_restore`` set is written and counted only when its tag is the slot's, the request has been taken in an earlier cycle and fewer than ``NREGS`` fills have been counted. Any other restore fill is dropped. A restore fill with an empty ``fl_bmask`` counts but makes no VRF write. In the cycle after the last fill is accepted, the trap enters the completion output register, ahead of any completion at the queue head, so ``cpl_valid`` comes two cycles after the last fill and one cycle after its VRF write. A kill of the slot's tag empties the slot, drops the request in its cycle and makes later restore fills of the tag drop.
 
 Fills (agu to wb)
 -----------------
@@ -218,7 +277,36 @@ xlat outputs
 rtrk and wb
 -----------
 
-``rtrk`` allocates a read ID per load line, writes the descriptor (tag, bmask, elem, reg, rot) and sends AR. ``rid_discard`` is set for every allocated ID whose tag is killed, including one whose AR still waits for ARREADY. Each R beat is written to the reassembly buffer slot of its ID and the ID is queued on ``rb_valid``/``rb_id``/``rb_resp``. ``wb`` pops an ID, reads the slot and descriptor with ``rb_rd_en``/``rb_rd_id`` (data on ``rb_rd_*`` one cycle later), and returns the ID with ``rid_free_valid``/``rid_free_id`` once it no longer needs the slot. An ID is never reissued before it is returned.
+``rtrk`` allocates a read ID per load line, writes the descriptor and sends AR. The tag of each ID is a flop, so that a kill can reach every ID at once, and the rest of the descriptor is one 320-bit word per ID in the read descriptor RAM (``ojv_ram_1r1w``, 64 x 320, five 64-bit tiles of the register-file macro in the synthesis build):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Use in ``wb``
+   * - ``list``
+     - 1
+     - the line is an element-list line
+   * - ``pieces``
+     - 232
+     - piece list of a list line, zero on a contiguous line
+   * - ``bmask``
+     - 64
+     - active line bytes (contiguous placement)
+   * - ``elem``
+     - 10
+     - lowest element of the line, where a read error binds
+   * - ``reg``
+     - 7
+     - ``lq_reg``: the destination register of a contiguous line, the group base ``VD`` of a list line
+   * - ``rot``
+     - 6
+     - rotation of a contiguous line, unused on a list line
+
+``ld_ord`` is not stored in the RAM. Each ID has an ordered flag instead, set when an ``ld_ord`` line is given the ID and cleared when the ID's R beat arrives, whether or not the ID is discarded. An ``ld_ord`` line at the head of ``rtrk``'s input buffer gets no ID while any flag is set, and the lines behind it wait too, since AR issue is in order. The ordered AR therefore leaves two cycles after the previous ordered beat at the earliest: the flag clears at the beat, the line takes its ID in the next cycle, and the AR register is valid in the one after. ``rid_discard`` is set for every allocated ID whose tag is killed, including one whose AR still waits for ARREADY. Each R beat is written to the reassembly buffer slot of its ID and the ID is queued on ``rb_valid``/``rb_id``/``rb_resp``. ``wb`` pops an ID, reads the slot and descriptor with ``rb_rd_en``/``rb_rd_id`` (data on ``rb_rd_*`` one cycle later), and returns the ID with ``rid_free_valid``/``rid_free_id`` once it no longer needs the slot. An ID is never reissued before it is returned.
+
+A list line is read like any other and moves into ``wb``'s second stage unrotated, with its pieces; its ID goes back to the free list as it moves. It stays there while ``ojv_wb_list`` places its pieces in groups of four (pieces 0 to 3, then 4 to 7). In each cycle that the line has the write slot, the first unwritten piece of the group names the register (``rb_rd_reg + REL``) and every unwritten piece of the group with the same ``REL`` goes into that one write, each piece's bytes rotated from line byte ``OFF`` to register byte ``RBY``. A group therefore takes one cycle per register it touches. For example, a ``vluxei64`` line with four elements of one register is one write, and a segment line whose four pieces alternate between two fields is two. The line counts off with its last write. Fills keep their priority over lines, and a list line leaves the carry register alone, so a contiguous op's carry survives a list line of another op in between. A discarded or killed list line leaves the stage without a write, as a contiguous line does, and a list line with a read error writes nothing and binds the error to ``rb_rd_elem``.
 
 ``wb`` keeps per-tag state: lines expected (``wbe_issue`` and accepted fills add one, consumed lines and written fills subtract one), pass ended, lowest error element and cause. A consumed line whose ID is discarded changes nothing. A load completes when its pass has ended, its count is zero and none of its data waits in the carry register. A fault-only-first load with an error at e > 0 completes as done with ``vl`` = e. Killed tags lose their state in the kill cycle. When a translation fault and a read error bind to the same element (an element split across two lines), the translation fault's cause is kept, so the result does not depend on when the beat returns. An R beat whose ID is not allocated is dropped.
 

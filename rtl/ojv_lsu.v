@@ -270,6 +270,26 @@ module ojv_lsu #(
   wire [     `OJV_TAG_W-1:0] fl_tag;
   wire [    `OJV_PREG_W-1:0] fl_reg;
   wire [          VLENB-1:0] fl_bmask;
+  wire                       fl_restore;
+  wire [           VLEN-1:0] fl_data;
+
+  // agu and wb: destination restore of indexed loads
+  wire                       ri_valid;
+  wire [     `OJV_TAG_W-1:0] ri_tag;
+  wire [    `OJV_PREG_W-1:0] ri_vd;
+  wire [    `OJV_PREG_W-1:0] ri_vdold;
+  wire [                1:0] ri_eew;
+  wire [                1:0] ri_demul;
+  wire [                3:0] ri_nregs;
+  wire                       rs_req_valid;
+  wire                       rs_req_ready;
+  wire [     `OJV_TAG_W-1:0] rs_req_tag;
+  wire [    `OJV_ELEM_W-1:0] rs_req_elem;
+  wire [    `OJV_PREG_W-1:0] rs_req_vd;
+  wire [    `OJV_PREG_W-1:0] rs_req_vdold;
+  wire [                1:0] rs_req_eew;
+  wire [                1:0] rs_req_demul;
+  wire [                3:0] rs_req_nregs;
 
   // xlat to rtrk: load lines
   wire                       ld_valid;
@@ -320,6 +340,8 @@ module ojv_lsu #(
   wire [    `OJV_ELEM_W-1:0] rb_rd_elem;
   wire [    `OJV_PREG_W-1:0] rb_rd_reg;
   wire [          ROT_W-1:0] rb_rd_rot;
+  wire                       rb_rd_list;
+  wire [     `OJV_PCS_W-1:0] rb_rd_pieces;
   wire [       NUM_RIDS-1:0] rid_discard;
   wire                       rid_free_valid;
   wire [          RID_W-1:0] rid_free_id;
@@ -339,16 +361,6 @@ module ojv_lsu #(
   wire                       wb_idle;
   wire                       st_idle;
   wire                       fence_fire;
-
-  // List lines and check items: the contiguous engine sends none, and rtrk
-  // and st take no piece list yet
-  assign lq_list = 1'b0;
-  assign lq_ord = 1'b0;
-  assign lq_pieces = {`OJV_PCS_W{1'b0}};
-  assign lq_check = 1'b0;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire list_unused = ld_list | ld_ord | (|ld_pieces) | sl_list | sl_ord | (|sl_pieces);
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign s_fence_ready = rst_n & disp_idle & ord_idle & xlat_idle & rtrk_idle & wb_idle & st_idle;
   assign fence_fire    = s_fence_valid & s_fence_ready;
@@ -524,11 +536,33 @@ module ojv_lsu #(
       .lq_reg         (lq_reg),
       .lq_rel         (lq_rel),
       .lq_rot         (lq_rot),
+      .lq_list        (lq_list),
+      .lq_ord         (lq_ord),
+      .lq_pieces      (lq_pieces),
+      .lq_check       (lq_check),
       .fl_valid       (fl_valid),
       .fl_ready       (fl_ready),
       .fl_tag         (fl_tag),
       .fl_reg         (fl_reg),
-      .fl_bmask       (fl_bmask)
+      .fl_bmask       (fl_bmask),
+      .fl_restore     (fl_restore),
+      .fl_data        (fl_data),
+      .ri_valid       (ri_valid),
+      .ri_tag         (ri_tag),
+      .ri_vd          (ri_vd),
+      .ri_vdold       (ri_vdold),
+      .ri_eew         (ri_eew),
+      .ri_demul       (ri_demul),
+      .ri_nregs       (ri_nregs),
+      .rs_req_valid   (rs_req_valid),
+      .rs_req_ready   (rs_req_ready),
+      .rs_req_tag     (rs_req_tag),
+      .rs_req_elem    (rs_req_elem),
+      .rs_req_vd      (rs_req_vd),
+      .rs_req_vdold   (rs_req_vdold),
+      .rs_req_eew     (rs_req_eew),
+      .rs_req_demul   (rs_req_demul),
+      .rs_req_nregs   (rs_req_nregs)
   );
 
   ojv_xlat #(
@@ -644,6 +678,9 @@ module ojv_lsu #(
       .ld_elem       (ld_elem),
       .ld_reg        (ld_reg),
       .ld_rot        (ld_rot),
+      .ld_list       (ld_list),
+      .ld_ord        (ld_ord),
+      .ld_pieces     (ld_pieces),
       .m_axi_arvalid (m_axi_arvalid),
       .m_axi_arready (m_axi_arready),
       .m_axi_arid    (m_axi_arid),
@@ -669,6 +706,8 @@ module ojv_lsu #(
       .rb_rd_elem    (rb_rd_elem),
       .rb_rd_reg     (rb_rd_reg),
       .rb_rd_rot     (rb_rd_rot),
+      .rb_rd_list    (rb_rd_list),
+      .rb_rd_pieces  (rb_rd_pieces),
       .rid_discard   (rid_discard),
       .rid_free_valid(rid_free_valid),
       .rid_free_id   (rid_free_id),
@@ -696,6 +735,8 @@ module ojv_lsu #(
       .rb_rd_elem     (rb_rd_elem),
       .rb_rd_reg      (rb_rd_reg),
       .rb_rd_rot      (rb_rd_rot),
+      .rb_rd_list     (rb_rd_list),
+      .rb_rd_pieces   (rb_rd_pieces),
       .rid_discard    (rid_discard),
       .rid_free_valid (rid_free_valid),
       .rid_free_id    (rid_free_id),
@@ -704,6 +745,24 @@ module ojv_lsu #(
       .fl_tag         (fl_tag),
       .fl_reg         (fl_reg),
       .fl_bmask       (fl_bmask),
+      .fl_restore     (fl_restore),
+      .fl_data        (fl_data),
+      .ri_valid       (ri_valid),
+      .ri_tag         (ri_tag),
+      .ri_vd          (ri_vd),
+      .ri_vdold       (ri_vdold),
+      .ri_eew         (ri_eew),
+      .ri_demul       (ri_demul),
+      .ri_nregs       (ri_nregs),
+      .rs_req_valid   (rs_req_valid),
+      .rs_req_ready   (rs_req_ready),
+      .rs_req_tag     (rs_req_tag),
+      .rs_req_elem    (rs_req_elem),
+      .rs_req_vd      (rs_req_vd),
+      .rs_req_vdold   (rs_req_vdold),
+      .rs_req_eew     (rs_req_eew),
+      .rs_req_demul   (rs_req_demul),
+      .rs_req_nregs   (rs_req_nregs),
       .wbe_issue_valid(wbe_issue_valid),
       .wbe_issue_tag  (wbe_issue_tag),
       .wbe_end_valid  (wbe_end_valid),
@@ -772,6 +831,9 @@ module ojv_lsu #(
       .sl_bmask       (sl_bmask),
       .sl_rel         (sl_rel),
       .sl_rot         (sl_rot),
+      .sl_list        (sl_list),
+      .sl_ord         (sl_ord),
+      .sl_pieces      (sl_pieces),
       .m_axi_awvalid  (m_axi_awvalid),
       .m_axi_awready  (m_axi_awready),
       .m_axi_awid     (m_axi_awid),
