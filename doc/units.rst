@@ -91,7 +91,7 @@ One item per cycle at most, ``lq_valid``/``lq_ready``. Items of one pass are con
    * - ``lq_va``
      - virtual address of the line (line-aligned)
    * - ``lq_pre``, ``lq_ppn``
-     - the physical page is given and the line is not translated: every store item, and a load line on a page with a check answer
+     - the physical page is given and the line is not translated: every contiguous store item, and a load line on a page with a check answer (list store items leave it clear, see List stores)
    * - ``lq_status``
      - load line with ``lq_pre``: the check's status of its page (``OJV_TLB_OK``, page fault or access fault); ``OJV_TLB_OK`` on every other item
    * - ``lq_bmask``
@@ -247,9 +247,11 @@ A list store is admitted with its data slots (``NREGS``), its operand images (``
      - xlat to ord
      - the pass found a fault at element ``pchk_elem`` with cause 15 (page fault) or 7 (access fault); both are zero without a fault
 
-Check items are translated in the line queue like load lines and release in order. At release, a check line without a fault writes its physical page to the store's base entry when it is the first page of the pass, and to the next entry when its virtual page differs from that of the last page written. Pages are written one per cycle at most, so the RAM needs a single write port. ``pchk_valid`` is raised combinationally in the cycle the pass's last item is released (or dropped after a fault), and ``ord`` registers the result. A check item of a killed entry is dropped wherever it is held, like a load line of a killed tag.
+Check items are translated in the line queue like load lines and release in order. At release, a check line without a fault writes its physical page to the store's base entry when it is the first page of the pass, and to the next entry when its virtual page differs from that of the last page written. Pages are written one per cycle at most, so the RAM needs a single write port. ``pchk_valid`` is raised combinationally in the cycle the pass's last item is released (or dropped after a fault), and ``ord`` registers the result. A check item of a killed entry is dropped wherever it is held, like a load line of a killed tag. The element engine and its address pipe do not act on ``abort`` for store passes, so a check pass that faulted still walks to its end, and ``xlat`` drops its items.
 
 Perform items read the page list when ``xlat`` accepts them, so the RAM's read latency is hidden by the input register. The first line item of a perform pass reads the store's base entry, and each later line item reads the same entry again or, when its virtual page changed, the next one. The item is then queued as already translated and asks the TLB nothing. Take a store whose check pass met pages 0x10, 0x10, 0x20, 0x10 and 0x30 in that order: it writes four entries (frames of 0x10, 0x20, 0x10, 0x30), and its perform pass reads them back in the same order.
+
+The element engine takes check and perform passes of list stores like load passes. It reads the store's mask and index registers from ``st`` with ``img_rd_*`` instead of port A (image 0 is the mask when the store is masked, the index registers follow). An image read is never refused and its data lands two cycles later, exactly as a port-A grant, so the setup entries and the walker's index buffers work unchanged. The AGU top keeps one check bit per op-table entry, set when it takes a check pass and cleared when it takes any other pass of that entry, and gives it to the coalescer as ``ps_check``. This is safe because a store's perform pass is named only after its check result, so an entry never has two passes in the AGU at once.
 
 In ``ord`` a list store is wide. Its check pass becomes a candidate once capture has ended and is named with ``nxt_pass`` = ``OJV_PASS_CHECK`` and ``nxt_limit`` = ``EVL``, in age order with the load passes. The AGU's ``pass_done`` of a check pass changes nothing in ``ord``. The store completes when both ``cap_done`` and ``pchk`` have arrived, with a trap at ``pchk_elem`` when ``pchk_fault`` is set. Its perform pass is named after commit with ``nxt_limit`` set to the trap element, else ``EVL``, and the store leaves at ``st_done`` like any other store.
 

@@ -151,6 +151,16 @@ module ojv_agu #(
   // Element engine, coalescer, fill generator and restore
   wire                   e_pass_valid;
   wire                   e_pass_take;
+
+  // Image reads of both engines, and the check flag of list passes by entry
+  wire                   c_img_rd_valid;
+  wire [      ENT_W-1:0] c_img_rd_ent;
+  wire [            3:0] c_img_rd_idx;
+  wire                   e_img_rd_valid;
+  wire [      ENT_W-1:0] e_img_rd_ent;
+  wire [            3:0] e_img_rd_idx;
+  reg  [    NUM_OPS-1:0] check_ent_reg;
+  reg  [    NUM_OPS-1:0] check_ent_next;
   wire                   e_pa_req_valid;
   wire [`OJV_PREG_W-1:0] e_pa_req_reg;
   wire                   lf_valid;
@@ -228,9 +238,32 @@ module ojv_agu #(
   assign list_busy = elem_busy | coal_busy | lf_busy | lf_fl_valid;
   assign hold_take = rs_req_valid | rest_busy;
   assign c_nxt_valid = nxt_valid & ~nxt_list & ~list_busy & ~hold_take;
-  assign e_pass_valid = nxt_valid & nxt_list & (nxt_pass == `OJV_PASS_LOAD) & ~contig_busy &
-      ~hold_take;
+  assign e_pass_valid = nxt_valid & nxt_list & ~contig_busy & ~hold_take;
   assign nxt_take = c_nxt_take | e_pass_take;
+
+  // A store entry has at most one pass in the element engine and coalescer at
+  // a time, because its perform pass is named only after its check result, so
+  // the check flag can be kept by entry
+  always @* begin
+    check_ent_next = check_ent_reg;
+    if (e_pass_take) begin
+      check_ent_next[nxt_ent] = (nxt_pass == `OJV_PASS_CHECK);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      check_ent_reg <= {NUM_OPS{1'b0}};
+    end else begin
+      check_ent_reg <= check_ent_next;
+    end
+  end
+
+  // The engines never hold passes at the same time, so their image reads
+  // never meet
+  assign img_rd_valid = c_img_rd_valid | e_img_rd_valid;
+  assign img_rd_ent = c_img_rd_valid ? c_img_rd_ent : e_img_rd_ent;
+  assign img_rd_idx = c_img_rd_valid ? c_img_rd_idx : e_img_rd_idx;
 
   // The restore reads share the element engine's port-A slot; it runs only
   // while no pass is in flight
@@ -287,9 +320,9 @@ module ojv_agu #(
       .pa_req_grant   (mask_req_grant),
       .pa_rsp_valid   (mask_rsp_valid),
       .pa_rsp_data    (s_vrfa_data),
-      .img_rd_valid   (img_rd_valid),
-      .img_rd_ent     (img_rd_ent),
-      .img_rd_idx     (img_rd_idx),
+      .img_rd_valid   (c_img_rd_valid),
+      .img_rd_ent     (c_img_rd_ent),
+      .img_rd_idx     (c_img_rd_idx),
       .img_rd_data    (img_rd_data),
       .lq_valid       (c_lq_valid),
       .lq_ready       (c_lq_ready),
@@ -337,6 +370,10 @@ module ojv_agu #(
       .pa_req_reg  (e_pa_req_reg),
       .pa_req_grant(list_req_grant & ~rest_busy),
       .pa_rsp_data (s_vrfa_data),
+      .img_rd_valid(e_img_rd_valid),
+      .img_rd_ent  (e_img_rd_ent),
+      .img_rd_idx  (e_img_rd_idx),
+      .img_rd_data (img_rd_data),
       .lf_valid    (lf_valid),
       .lf_ready    (lf_ready),
       .lf_rec      (lf_rec),
@@ -383,7 +420,7 @@ module ojv_agu #(
       .ps_fof    (ps_fof),
       .ps_ord    (ps_ord),
       .ps_window (ps_window),
-      .ps_check  (1'b0),
+      .ps_check  (check_ent_reg[ps_ent] & (ps_kind == `OJV_ITEM_STORE)),
       .ps_reg    (ps_reg),
       .ps_last   (ps_last),
       .ps_pvalid (ps_pvalid),

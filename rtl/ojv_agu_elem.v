@@ -35,6 +35,12 @@ module ojv_agu_elem #(
     input  wire                   pa_req_grant,
     input  wire [       VLEN-1:0] pa_rsp_data,
 
+    // Mask and index images of list stores in st
+    output wire                       img_rd_valid,
+    output wire [$clog2(NUM_OPS)-1:0] img_rd_ent,
+    output wire [                3:0] img_rd_idx,
+    input  wire [           VLEN-1:0] img_rd_data,
+
     // Fill generator
     output wire                 lf_valid,
     input  wire                 lf_ready,
@@ -181,6 +187,8 @@ module ojv_agu_elem #(
   reg  [     2*ID_W-1:0] gp_id_next;
   reg  [            3:0] gp_ir_reg;
   reg  [            3:0] gp_ir_next;
+  reg  [            1:0] gp_img_reg;
+  reg  [            1:0] gp_img_next;
 
   // Walker
   reg                    w_valid_reg;
@@ -405,9 +413,9 @@ module ojv_agu_elem #(
   always @* begin
     for (i = 0; i < NENT; i = i + 1) begin
       need_rec = e_rec_reg[i*OP_W+:OP_W];
-      e_need_mask[i] = ~need_rec[`OJV_OP_STORE] & ~need_rec[`OJV_OP_VM];
+      e_need_mask[i] = ~need_rec[`OJV_OP_VM];
       need_mop = need_rec[`OJV_OP_MOP];
-      e_need_idx[i] = ~need_rec[`OJV_OP_STORE] & need_mop[0];
+      e_need_idx[i] = need_mop[0];
       e_ask[i] = e_valid_reg[i] & ~e_killed[i] &
           ((e_need_mask[i] & ~e_mask_req_reg[i]) | (e_need_idx[i] & ~e_idx_req_reg[i]));
     end
@@ -426,8 +434,22 @@ module ojv_agu_elem #(
         {{(PREG_W - IR_W) {1'b0}}, first_ir(ask_rec[`OJV_OP_VSTART], ask_rec[`OJV_OP_IEEW])};
   end
 
-  assign pa_req_valid = rst_n & (w_req | ask_found);
-  assign pa_req_reg   = w_req ? w_vs2_reg + {{(PREG_W - IR_W) {1'b0}}, w_req_ir_reg} : ask_reg;
+  // A store reads its captured images in st instead of the VRF. The image
+  // read always goes ahead and lands two cycles later, like a port-A grant.
+  wire req_img;
+  wire req_grant;
+
+  assign req_img = w_req ? w_store_reg : ask_rec[`OJV_OP_STORE];
+  assign req_grant = req_img | pa_req_grant;
+  assign pa_req_valid = rst_n & (w_req | ask_found) & ~req_img;
+  assign pa_req_reg = w_req ? w_vs2_reg + {{(PREG_W - IR_W) {1'b0}}, w_req_ir_reg} : ask_reg;
+  assign img_rd_valid = rst_n & (w_req | ask_found) & req_img;
+  assign img_rd_ent = w_req ? w_ent_reg : e_ent_reg[ask_ent*ENT_W+:ENT_W];
+  assign img_rd_idx = w_req ? {3'b000, ~w_vm_reg} + w_req_ir_reg :
+      ask_mask ? 4'd0 :
+      {3'b000, ~ask_rec[`OJV_OP_VM]} + first_ir(
+      ask_rec[`OJV_OP_VSTART], ask_rec[`OJV_OP_IEEW]
+  );
 
   // Fill generator start and walker load from entry 0
   wire [OP_W-1:0] e0_rec;
@@ -454,11 +476,13 @@ module ojv_agu_elem #(
   wire [1:0] land_own;
   wire [ID_W-1:0] land_id;
   wire [1:0] land_buf;
+  wire [VLEN-1:0] land_data;
 
   assign land_valid = gp_valid_reg[1];
   assign land_own = gp_own_reg[3:2];
   assign land_id = gp_id_reg[2*ID_W-1:ID_W];
   assign land_buf = gp_ir_reg[3:2];
+  assign land_data = gp_img_reg[1] ? img_rd_data : pa_rsp_data;
 
   // Walker load values
   wire [1:0] load_spc_log;
@@ -494,7 +518,8 @@ module ojv_agu_elem #(
     prep_stride_next = pass_take ? take_stride : prep_stride_reg;
 
     // Grant pipe
-    gp_valid_next = {gp_valid_reg[0], pa_req_valid & pa_req_grant};
+    gp_valid_next = {gp_valid_reg[0], (pa_req_valid & pa_req_grant) | img_rd_valid};
+    gp_img_next = {gp_img_reg[0], req_img};
     gp_own_next = {gp_own_reg[1:0], w_req ? OWN_WALK : (ask_mask ? OWN_MASK : OWN_IDX)};
     gp_id_next = {gp_id_reg[ID_W-1:0], w_req ? w_id_reg : e_id_reg[ask_ent*ID_W+:ID_W]};
     gp_ir_next = {gp_ir_reg[1:0], w_req_ir_reg[1:0]};
@@ -516,7 +541,7 @@ module ojv_agu_elem #(
     if (w_load) begin
       e_valid_next[0] = 1'b0;
     end
-    if (pa_req_valid && pa_req_grant && !w_req) begin
+    if ((w_req | ask_found) && req_grant && !w_req) begin
       if (ask_mask) begin
         e_mask_req_next[ask_ent] = 1'b1;
       end else begin
@@ -527,10 +552,10 @@ module ojv_agu_elem #(
       if (land_valid && (land_own != OWN_WALK) && (e_id_reg[i*ID_W+:ID_W] == land_id)) begin
         if (land_own == OWN_MASK) begin
           e_mask_have_next[i] = 1'b1;
-          e_mask_next[i*VLEN+:VLEN] = pa_rsp_data;
+          e_mask_next[i*VLEN+:VLEN] = land_data;
         end else begin
           e_idx_have_next[i] = 1'b1;
-          e_idx_next[i*VLEN+:VLEN] = pa_rsp_data;
+          e_idx_next[i*VLEN+:VLEN] = land_data;
         end
       end
       if (prep_valid_reg && (e_id_reg[i*ID_W+:ID_W] == prep_id_reg)) begin
@@ -637,12 +662,12 @@ module ojv_agu_elem #(
     if (abort_valid && w_valid_reg && !w_store_reg && (abort_tag == w_tag_reg)) begin
       w_abort_next = 1'b1;
     end
-    if (w_req && pa_req_grant) begin
+    if (w_req && req_grant) begin
       w_req_ir_next = w_req_ir_reg + 1'b1;
     end
     if (land_valid && (land_own == OWN_WALK) && w_valid_reg && (land_id == w_id_reg)) begin
       w_have_next[land_buf] = 1'b1;
-      w_buf_next[land_buf*VLEN+:VLEN] = pa_rsp_data;
+      w_buf_next[land_buf*VLEN+:VLEN] = land_data;
     end
 
     if (w_load) begin
@@ -705,6 +730,7 @@ module ojv_agu_elem #(
       gp_own_reg      <= 4'd0;
       gp_id_reg       <= {2 * ID_W{1'b0}};
       gp_ir_reg       <= 4'd0;
+      gp_img_reg      <= 2'b00;
       w_valid_reg     <= 1'b0;
       w_seek_reg      <= 1'b0;
       w_abort_reg     <= 1'b0;
@@ -733,6 +759,7 @@ module ojv_agu_elem #(
       gp_own_reg      <= gp_own_next;
       gp_id_reg       <= gp_id_next;
       gp_ir_reg       <= gp_ir_next;
+      gp_img_reg      <= gp_img_next;
       w_valid_reg     <= w_valid_next;
       w_seek_reg      <= w_seek_next;
       w_abort_reg     <= w_abort_next;

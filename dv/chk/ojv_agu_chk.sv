@@ -31,6 +31,8 @@ module ojv_agu_chk #(
 
     input wire                       img_rd_valid,
     input wire [$clog2(NUM_OPS)-1:0] img_rd_ent,
+    input wire                       c_img_rd_valid,
+    input wire                       e_img_rd_valid,
 
     input wire                       lq_valid,
     input wire                       lq_ready,
@@ -191,8 +193,10 @@ module ojv_agu_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       lq_valid && !lq_line |-> lq_last && lq_bmask == '0);
 
+  // Contiguous store items carry their page; list store items get theirs in xlat
   a_pre_store :
-  assert property (@(posedge clk) disable iff (!rst_n) lq_valid && lq_store |-> lq_pre);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lq_valid && lq_store |-> lq_pre == c_lq_valid);
 
   // Only a load line on a checked page carries a check status
   a_status_pre :
@@ -227,8 +231,9 @@ module ojv_agu_chk #(
   a_take_named :
   assert property (@(posedge clk) disable iff (!rst_n) nxt_take |-> nxt_valid);
 
-  a_take_not_check :
-  assert property (@(posedge clk) disable iff (!rst_n) nxt_take |-> nxt_pass != `OJV_PASS_CHECK);
+  a_take_check_list :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      nxt_take && nxt_pass == `OJV_PASS_CHECK |-> nxt_store && e_pass_take);
 
   a_take_not_killed :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -236,7 +241,10 @@ module ojv_agu_chk #(
 
   a_img_at_take :
   assert property (@(posedge clk) disable iff (!rst_n)
-      img_rd_valid |-> nxt_take && img_rd_ent == nxt_ent && nxt_store && !nxt_rec[`OJV_OP_VM]);
+      c_img_rd_valid |-> nxt_take && img_rd_ent == nxt_ent && nxt_store && !nxt_rec[`OJV_OP_VM]);
+
+  a_img_one_engine :
+  assert property (@(posedge clk) disable iff (!rst_n) !(c_img_rd_valid && e_img_rd_valid));
 
   // Setup slots: the mask landing stage is never blocked when an op reaches it
   a_setup_slots :
@@ -369,6 +377,8 @@ bind ojv_agu ojv_agu_chk #(
     .pa_st_rsp_valid(pa_st_rsp_valid),
     .img_rd_valid   (img_rd_valid),
     .img_rd_ent     (img_rd_ent),
+    .c_img_rd_valid (c_img_rd_valid),
+    .e_img_rd_valid (e_img_rd_valid),
     .lq_valid       (lq_valid),
     .lq_ready       (lq_ready),
     .lq_kind        (lq_kind),
