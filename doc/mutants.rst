@@ -270,11 +270,41 @@ The table below gives the result of every row with all eight units listed. It co
      - ``top:apb_regs 1``
      - killed
      - assertion at ``ojv_regs_chk.sv:46``
+   * - M31
+     - wb
+     - ``ojv_wb.v:346``
+     - control
+     - ``top:random 1``
+     - waived
+     - equivalent, reason in the table
+   * - M33
+     - xlat
+     - ``ojv_xlat.v:803``
+     - control
+     - ``top:fence 1``
+     - killed
+     - testbench cycle watchdog (the fence is never accepted)
+   * - M34
+     - agu
+     - ``ojv_agu_contig.v:457``
+     - control
+     - ``unit:agu``
+     - killed
+     - assertion ``a_setup_no_overrun`` in ``ojv_agu_chk.sv``
+   * - M35
+     - wb
+     - ``ojv_wb_list.v:56``
+     - data
+     - ``top:random_gather 1``
+     - equivalent
+     - eqy, ``M35.eqy``
 
 ``M25`` is caught only by the store testbench's checks that the overlap hold and the list lines were exercised at all. It slows the capture side so much that no two writes meet on a line and few list stores get through, so the kill is real but indirect. ``M27`` used to be caught the same way; since the list-store traffic was added to that testbench, its wrong capture-done timing also shows up as wrong write data.
 
 Rows that left the table
 ------------------------
+
+``M32`` (``rtl/ojv_ord.v``, ``j = j + 1`` to ``j = j - 1`` in the overlap loop), drawn with ``M31`` to ``M35`` by ``draw.py --add 5``, does not build: Yosys elaboration stops with ``unroll limit of 4000 exhausted`` as for ``M04``. The mutant step's ``slang -q`` accepted it and the simulation hung until the wall-clock limit, which is no kill, so the row left the table.
 
 ``M04`` (``rtl/ojv_disp.v`` line 175, ``i = i + 1`` to ``i = i - 1`` in the kill-mask loop) does not build. slang stops with ``rtl/ojv_disp.v:175:5: error: unroll limit of 4000 exhausted``, and Yosys elaboration fails the same way. Verilator accepted it, and the simulation then looped inside one evaluation until the wall-clock limit, so the slang step was added to every mutant build.
 
@@ -284,6 +314,12 @@ The store-slot change and later the slot lookup of list lines moved the lines of
 
 Survivors
 ---------
+
+``M31`` (``wb``, the stage-2 live bit kept on a kill) is waived with the reason in the table, which makes two waivers with ``M08``. It survived ``random 1``, ``random_kills 1``, ``kill_last_beat_reuse 1``, ``pm_g9_list_beat_in_kill_window 1`` and ``random_gather 2``, and the ``kill`` proof of ``make formal`` passed on a copy with the mutant.
+
+``M35`` (``wb``, the default of a piece before the group select) is proved equivalent by ``dv/mutants/eqy/M35.eqy``: the group register only names existing groups, so the default is always overwritten. The proof took 3 min 27 s on two jobs.
+
+``M33`` (``xlat``, ``fault_valid_reg`` set at reset) survived ``random 1``, because a random run never waits for the fence, and is caught by ``fence 1``.
 
 ``M08`` (``ord``, default of ``chk_store_next``) is waived, with the reason in the table. It is equivalent on every reachable state, but the argument needs an invariant of the RTL (the age matrix has no cycle), and eqy works on matched partitions from an arbitrary state, so it cannot see it. ``M15`` was waived for the same kind of reason until it left the table.
 
