@@ -105,63 +105,61 @@ The synthesized netlist has no placement and therefore no wire load, and its res
 Results
 -------
 
-Measured by ``make synth`` on the current RTL, with Yosys 0.69 and the OpenROAD flow. The run took about 14 minutes, 13 of them in Yosys (mostly ABC), and Yosys peaked at 2.2 GB.
+``make synth`` was run three times, on the RTL before the element engine landed: first as the flow was set up, then after each of two changes to the kill filter of the completion output. Each run took 14 to 19 minutes, most of it in ABC.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Value
+     - First run
+     - After the cover set
+     - After the offer filter
    * - Cells, macros included
      - 223,336
+     - 226,282
+     - 225,859
    * - Macros (``fakeregfile_64x64``)
+     - 26
+     - 26
      - 26
    * - Area of cells and macros
      - 35,551 µm²
+     - 35,937 µm²
+     - 35,849 µm²
    * - WNS at WC
      - -197.9 ps
+     - -105.9 ps
+     - -1.3 ps
    * - TNS at WC
      - -197.9 ps
+     - -4,783.9 ps
+     - -1.3 ps
    * - Failing endpoints at WC
+     - 1
+     - 64
      - 1
    * - Worst slack of paths from ``rst_n`` at WC
      - +262.3 ps
+     - +147.3 ps
+     - +484.7 ps
    * - Worst register-to-register slack at WC
      - +647.3 ps
+     - +515.5 ps
+     - +702.4 ps
    * - Max slew / max capacitance violations
      - 88 / 3
+     - 91 / 3
+     - 101 / 5
 
-The five worst endpoints at WC:
+In the first run the one failing path ran from the kill port to the completion port within the same cycle. ``ojv_disp`` selected the killed tag's sequence number (64 to 1), formed 64 sequence distances into a kill mask, and ``ojv_cpl_arb`` selected the output tag's bit of that mask (64 to 1) to gate ``m_cpl_valid``. The interface requires that no completion is seen in the cycle of its kill, so the gate stays combinational.
 
-.. list-table::
-   :header-rows: 1
+The first change registers, for the completion picked into the output register, the set of held tags at or before it in dispatch order, so the output gate is one lookup of that set by ``s_kill_tag``. That moved the failure to the set itself, because the pick still depended on the kill of the same cycle through the offer filter. The second change filters offers by the registered kill only; an offer granted in the cycle of its kill reaches the output register and is suppressed there one cycle later (review row L5). After it, the kill port reaches only the output gate and the registered kill mask.
 
-   * - Start
-     - End
-     - Slack (ps)
-   * - ``s_kill_tag[0]``
-     - ``m_cpl_valid``
-     - -197.9
-   * - ``s_kill_tag[0]``
-     - ``u_wb.u_cplq_w.mem_reg[11][0]``
-     - +133.1
-   * - ``s_kill_tag[0]``
-     - ``u_wb.u_cplq_w.mem_reg[11][1]``
-     - +133.1
-   * - ``s_kill_tag[0]``
-     - ``u_wb.u_cplq_w.mem_reg[11][2]``
-     - +133.1
-   * - ``s_kill_tag[0]``
-     - ``u_wb.u_cplq_w.mem_reg[11][3]``
-     - +133.1
+The one path left is ``s_kill_tag`` to ``m_cpl_valid`` at -1.3 ps: a 64-to-1 select of the registered set and one gate, in the 940 ps that the SDC leaves for a path from an input to an output. It is listed as a known issue. Register-to-register paths have at least 702 ps of slack. These slacks will shrink in layout, because the netlist has no wire parasitics yet and its high-fanout nets are buffered only by ABC.
 
-The one failing path runs from the kill port to the completion port within the same cycle. In ``ojv_disp`` the tag selects ``held_reg`` and ``seq_reg`` (64 to 1), 64 sequence distances are formed into ``kill_now_mask``, and ``ojv_cpl_arb`` selects the output tag's bit of that mask (64 to 1) to gate ``m_cpl_valid``. The interface requires that no completion is seen in the cycle of its kill, so the gate must stay combinational, but the path can be cut down to one compare: ``ojv_cpl_arb`` can keep the sequence number of the registered completion beside it and compare that alone with ``seq_reg[s_kill_tag]``.
-
-The next four endpoints start at the same port and pass with 133 ps, which wire delay can take away. There ``kill_now_mask`` drops killed offers before the round-robin grant, and the grant returns to ``ojv_wb`` as ``wcpl_ready``, which pops its completion queue ``u_cplq_w``. The grant does not need this cycle's kill, because a completion granted in the cycle of its kill is held back at the output one cycle later by the registered ``kill_mask``. Dropping ``kill_now_mask`` from the offers would take the kill port off these paths.
-
-Register-to-register paths have at least 647 ps of slack (the worst runs from ``u_st.u_asm.in_rel_reg[0]`` to ``u_st.u_cap.st_free_slots[5]``), so the pipeline as built has room for wire delay. These slacks will shrink in layout, because the netlist has no wire parasitics yet and its high-fanout nets are buffered only by ABC. The 88 slew and 3 capacitance violations are left for the flow's design repair in layout.
+A fourth run on the RTL with the element engine, the coalescer and the list fills was started and had not left ABC after 30 minutes, so the current RTL has no synthesis figure yet. A synthesis of the coalescer alone, outside ``make synth``, pointed at about 21 gates from its beat register through piece placement into its slot registers.
 
 Layout size
 -----------
 
-The full design has 223,336 cells, well past the 40,000 at which a layout is still run whole. A layout will therefore run at reduced size or unit by unit, from this configuration and SDC.
+The full design had about 226,000 cells before the element engine landed, well past the 40,000 at which a layout is still run whole. A layout will therefore run at reduced size or unit by unit, from this configuration and SDC.

@@ -89,7 +89,16 @@ runs, in order:
 
 The streams run 96 ops under a 60-cycle read latency, a 20-cycle write response, no backpressure, a TLB that answers in 2 cycles and a core that commits each op as soon as it is done. Lines per cycle count the R (or W) beats from the first AR (or AW) to the last R (or B).
 
-The gather figures use the same memory, TLB and core. The coverage figures were measured before the element engine landed and have not been measured again. Synthesis has not been run.
+The gather figures use the same memory, TLB and core. The coverage figures were measured before the element engine landed and have not been measured again.
+
+| Synthesis at the slow corner (WC), 2350 ps clock | Measured | Make target |
+| --- | --- | --- |
+| Cells, macros included / macros | 225,859 / 26 | `make synth` |
+| Area | 35,849 µm² | `make synth` |
+| WNS / failing endpoints | -1.3 ps / 1 (`s_kill_tag` to `m_cpl_valid`) | `make synth` |
+| Worst register-to-register slack | +702.4 ps | `make synth` |
+
+These synthesis figures are for the RTL before the element engine, the coalescer, the list fills and the list-store logic landed; a run on the current RTL had not finished within the session (see Synthesis in `doc/`). At this size a layout runs at reduced size or unit by unit, not whole.
 
 ## Known issues
 
@@ -98,4 +107,11 @@ The gather figures use the same memory, TLB and core. The coverage figures were 
 - The formal proofs are bounded (depths 12 to 26 at VLEN 128, four read IDs and four tags) and cover only the read tracker and writeback.
 - Coverage counts Verilator's line and branch points; continuous assignments without `?:` (most of the decode in `ojv_disp`) carry no point, and expression and toggle coverage are not collected.
 - Spike is not served by this machine's package registries, so the Spike co-simulation of the requirements is not built; the nearest served ISS with RVV has not been set up either.
-- Synthesis, timing and layout have not been run.
+- `make synth` has not been run on the current RTL: the run started after the element engine landed had not left ABC after 30 minutes. The figures above are from the RTL before it. The coalescer was synthesized alone outside `make synth` and did not meet the clock there (about 21 gates from its beat register into its slot registers), so list-engine paths are expected to fail at WC. Layout has not been run.
+- `s_kill_tag` to `m_cpl_valid` misses the 425 MHz clock at WC by 1.3 ps in `make synth` after two restructurings of the kill filter (from -197.9 ps). The path is one 64-to-1 select and a gate in the 940 ps that the SDC leaves between an input and an output.
+- `ojv_agu_elem.v` is about 850 lines, over the team's split size of about 600.
+- A dense strided or segment line that holds more than eight pieces is read once per eight pieces (review row L4), and a strided pass that starts at vstart > 0 spends 10 cycles on vstart x stride. No target covers these cases.
+- wb has one restore slot: while a trapping indexed load restores its destination from `s_disp_vdold`, a second one waits at the head of the completion queue with every completion behind it. The restore reads one old register at a time.
+- The move of the xlat queue logic into `ojv_xlat_pend` was not proved equivalent (eqy left 75 of 1,333 partitions unproved); it rests on the unchanged test results.
+- The formal proofs do not cover the destination restore, and the `bytes` and `progress` proofs cover contiguous lines only.
+- `make ci` has not been timed on a 2-core machine.
