@@ -60,7 +60,7 @@ runs, in order:
 | `make coverage` | line, branch and cover-point coverage of the RTL over the same runs as `make test` |
 | `make mutants` | the 31 one-line deliberate test bugs of `dv/mutants/table.tsv`, each applied to a copy of the RTL and run against the test that must catch it |
 
-`make model` runs the three Murphi protocol models outside CI (it needs the `rumur` package). `.ci/run` installs what the flow needs and calls `make ci`.
+`make model` runs the three Murphi protocol models outside CI (it needs the `rumur` package). `make synth` synthesizes the full-size design with the OpenROAD flow for ASAP7 and reports timing at the slow corner, also outside CI (it needs `FLOW_HOME`). `.ci/run` installs what the flow needs and calls `make ci`.
 
 | Folder | Contents |
 | --- | --- |
@@ -93,12 +93,12 @@ The gather figures use the same memory, TLB and core. The coverage figures were 
 
 | Synthesis at the slow corner (WC), 2350 ps clock | Measured | Make target |
 | --- | --- | --- |
-| Cells, macros included / macros | 225,859 / 26 | `make synth` |
-| Area | 35,849 µm² | `make synth` |
-| WNS / failing endpoints | -1.3 ps / 1 (`s_kill_tag` to `m_cpl_valid`) | `make synth` |
-| Worst register-to-register slack | +702.4 ps | `make synth` |
+| Cells, macros included / macros | 472,486 / 29 | `make synth` |
+| Area | 65,304 µm² | `make synth` |
+| WNS / failing endpoints | 0 / 0 (worst slack +36.8 ps, `ojv_ord` op record into the coalescer's slots) | `make synth` |
+| Worst slack of paths from `rst_n` | +13.5 ps | `make synth` |
 
-These synthesis figures are for the RTL before the element engine, the coalescer, the list fills and the list-store logic landed; a run on the current RTL had not finished within the session (see Synthesis in `doc/`). At this size a layout runs at reduced size or unit by unit, not whole.
+These synthesis figures are for the RTL with the element engine, the coalescer and the list fills, before the list-store logic landed (see Synthesis in `doc/`). At this size a layout runs at reduced size or unit by unit, not whole.
 
 ## Known issues
 
@@ -107,8 +107,8 @@ These synthesis figures are for the RTL before the element engine, the coalescer
 - The formal proofs are bounded (depths 12 to 26 at VLEN 128, four read IDs and four tags) and cover only the read tracker and writeback.
 - Coverage counts Verilator's line and branch points; continuous assignments without `?:` (most of the decode in `ojv_disp`) carry no point, and expression and toggle coverage are not collected.
 - Spike is not served by this machine's package registries, so the Spike co-simulation of the requirements is not built; the nearest served ISS with RVV has not been set up either.
-- `make synth` has not been run on the current RTL: the run started after the element engine landed had not left ABC after 30 minutes. The figures above are from the RTL before it. The coalescer was synthesized alone outside `make synth` and did not meet the clock there (about 21 gates from its beat register into its slot registers), so list-engine paths are expected to fail at WC. Layout has not been run.
-- `s_kill_tag` to `m_cpl_valid` misses the 425 MHz clock at WC by 1.3 ps in `make synth` after two restructurings of the kill filter (from -197.9 ps). The path is one 64-to-1 select and a gate in the 940 ps that the SDC leaves between an input and an output.
+- `make synth` has not been run on the list-store logic of `ojv_ord` and `ojv_xlat` and the banked page list, which landed after the last run. The slacks of the last run (+36.8 ps worst, +13.5 ps on the reset fan-out) come from a netlist without placement or wire parasitics. Layout has not been run.
+- `s_kill_tag` to `m_cpl_valid` failed by 1.3 ps at WC in one `make synth` run and passed in the next with the same RTL on that path, after two restructurings of the kill filter (from -197.9 ps). Its margin is within the run-to-run variation of the mapping, so it must be watched in layout.
 - `ojv_agu_elem.v` is about 850 lines, over the team's split size of about 600.
 - A dense strided or segment line that holds more than eight pieces is read once per eight pieces (review row L4), and a strided pass that starts at vstart > 0 spends 10 cycles on vstart x stride. No target covers these cases.
 - wb has one restore slot: while a trapping indexed load restores its destination from `s_disp_vdold`, a second one waits at the head of the completion queue with every completion behind it. The restore reads one old register at a time.
