@@ -1,7 +1,7 @@
 Coverage
 ========
 
-We measure coverage with Verilator's own instrumentation over the same runs as ``make test``. ``make coverage`` builds the top-level testbench and the three unit testbenches (agu, rtrk, st) from the same sources and flags as the test flow, adding ``--coverage-line`` and ``--coverage-user``. The coverage counters split combinational blocks, so Verilator reports loops that the plain build does not have, and the builds turn off that warning (``UNOPTFLAT``). It then runs every line of ``dv/tests/list.txt`` with its seed and each unit testbench with seed 1, one run per core at a time, each run writing its own data file. The data files are merged with ``verilator_coverage`` and the RTL files of ``rtl/ojv_lsu.f`` are reported. The testbench and the bound checkers are left out of the figures. Build products, logs and the annotated sources go to ``build/cov/``.
+We measure coverage with Verilator's own instrumentation over the same runs as ``make test``. ``make coverage`` builds the top-level testbench and the unit testbenches (agu, agu_elem, coal, rtrk, st) from the same sources and flags as the test flow, adding ``--coverage-line`` and ``--coverage-user``. The coverage counters split combinational blocks, so Verilator reports loops that the plain build does not have, and the builds turn off that warning (``UNOPTFLAT``). It then runs every line of ``dv/tests/list.txt`` with its seed and each unit testbench with seed 1, one run per core at a time, each run writing its own data file. The data files are merged with ``verilator_coverage`` and the RTL files of ``rtl/ojv_lsu.f`` are reported. The testbench and the bound checkers are left out of the figures. Build products, logs and the annotated sources go to ``build/cov/``.
 
 The requirements ask for 90% of the RTL's lines and branches, every exclusion with a reason, and the cover points of the test plan.
 
@@ -39,7 +39,7 @@ No point is excluded. An exclusion goes in ``dv/coverage_waivers.txt``, one per 
 Results
 -------
 
-The figures below come from the ``make coverage`` step of one ``make ci`` run in a clean clone on 8 cores. It merged 88 runs, the passing top-level runs of ``dv/tests/list.txt`` and the three unit testbenches; the known issues ``read_timeout`` and ``late_fault_after_timeout`` were left out. The step took 143 s in all, builds included.
+The figures below come from one ``make coverage`` run on 8 cores, after the element engine and the list-store logic landed. It merged 133 runs, the passing top-level runs of ``dv/tests/list.txt`` and the five unit testbenches; the known issues were left out. The step took 359 s in all, builds included. The list-store logic of ``ojv_xlat_plist``, ``ojv_xlat`` and ``ojv_ord`` is reached by no run, because ``ojv_disp`` does not perform list stores yet, which accounts for most of the missed points.
 
 .. list-table::
    :header-rows: 1
@@ -51,61 +51,94 @@ The figures below come from the ``make coverage`` step of one ``make ci`` run in
      - 100.0% (20/20)
      - 97.1% (68/70)
    * - ``ojv_ram_1r1w.v``
-     - 100.0% (4/4)
-     - 100.0% (16/16)
+     - 100.0% (5/5)
+     - 90.0% (18/20)
    * - ``ojv_cpl_arb.v``
-     - 100.0% (14/14)
+     - 100.0% (15/15)
      - 100.0% (10/10)
    * - ``ojv_disp.v``
+     - 100.0% (34/34)
      - 100.0% (32/32)
-     - 100.0% (30/30)
    * - ``ojv_ord.v``
-     - 100.0% (25/25)
-     - 100.0% (74/74)
+     - 96.4% (27/28)
+     - 91.9% (79/86)
    * - ``ojv_agu_porta.v``
      - 100.0% (2/2)
-     - 100.0% (6/6)
+     - 100.0% (8/8)
    * - ``ojv_agu_contig.v``
      - 100.0% (17/17)
-     - 100.0% (48/48)
+     - 100.0% (56/56)
    * - ``ojv_agu_walk.v``
      - 100.0% (7/7)
-     - 100.0% (32/32)
+     - 100.0% (36/36)
+   * - ``ojv_agu_elem_pipe.v``
+     - 100.0% (14/14)
+     - 100.0% (26/26)
+   * - ``ojv_agu_elem.v``
+     - 100.0% (27/27)
+     - 98.7% (75/76)
+   * - ``ojv_agu_elem_rest.v``
+     - 100.0% (7/7)
+     - 100.0% (14/14)
+   * - ``ojv_agu_coal.v``
+     - 100.0% (34/34)
+     - 100.0% (66/66)
+   * - ``ojv_agu_lfill.v``
+     - 100.0% (16/16)
+     - 100.0% (10/10)
+   * - ``ojv_agu.v``
+     - 100.0% (2/2)
+     - 100.0% (54/54)
    * - ``ojv_xlat_pcache.v``
      - 100.0% (6/6)
      - 100.0% (10/10)
    * - ``ojv_xlat_miss.v``
      - 100.0% (10/10)
      - 100.0% (28/28)
+   * - ``ojv_xlat_pend.v``
+     - 100.0% (14/14)
+     - 100.0% (28/28)
+   * - ``ojv_xlat_plist.v``
+     - 83.3% (5/6)
+     - 50.0% (7/14)
    * - ``ojv_xlat.v``
-     - 100.0% (23/23)
-     - 98.5% (65/66)
+     - 89.5% (17/19)
+     - 80.6% (58/72)
    * - ``ojv_rtrk.v``
      - 100.0% (8/8)
-     - 100.0% (28/28)
+     - 100.0% (30/30)
+   * - ``ojv_wb_list.v``
+     - 100.0% (10/10)
+     - 100.0% (16/16)
+   * - ``ojv_wb_rest.v``
+     - 100.0% (5/5)
+     - 100.0% (16/16)
    * - ``ojv_wb.v``
-     - 100.0% (18/18)
-     - 97.0% (64/66)
+     - 100.0% (19/19)
+     - 97.1% (68/70)
    * - ``ojv_st_cap.v``
      - 100.0% (21/21)
      - 100.0% (48/48)
    * - ``ojv_st_asm.v``
-     - 100.0% (7/7)
-     - 100.0% (14/14)
+     - 100.0% (16/16)
+     - 100.0% (28/28)
    * - ``ojv_st_wtrk.v``
      - 100.0% (9/9)
      - 100.0% (18/18)
+   * - ``ojv_st.v``
+     - no points
+     - no points
    * - ``ojv_regs.v``
      - 100.0% (30/30)
      - 100.0% (18/18)
-   * - ``ojv_agu.v``, ``ojv_st.v``, ``ojv_lsu.v``
+   * - ``ojv_lsu.v``
      - no points
      - no points
-   * - Total
-     - 100.0% (253/253)
-     - 99.1% (577/582)
+   * - ``total``
+     - 99.0% (397/401)
+     - 96.4% (925/960)
 
-Both totals are above the 90% target, and every cover point was hit. These figures were measured before checked loads took their pages from the check and before the pending-translation logic of ``xlat`` moved into ``ojv_xlat_pend.v``; ``make coverage`` has not been run since, so ``ojv_xlat_pend.v`` has no row yet. Note that these figures cover only the parts that are built. Strided, indexed and segment ops, SECDED and the watchdogs are not in the RTL yet, so they neither add points nor miss them.
+Both totals are above the 90% target, and every cover point was hit. Note that these figures cover only the parts that are built: SECDED and the watchdogs are not in the RTL yet, so they neither add points nor miss them.
 
 Points not hit
 --------------

@@ -9,7 +9,7 @@ known=dv/tests/known_issues.txt
 expected=dv/tests/expected_failures.txt
 waivers=dv/coverage_waivers.txt
 target=90
-units=(agu rtrk st)
+units=(agu agu_elem coal rtrk st)
 start=$SECONDS
 
 rm -rf "$out/dat" "$out/logs" "$out/files" "$out/annotate"
