@@ -332,7 +332,7 @@ Survivors
 Run time
 --------
 
-The whole ``make ci`` in a clean clone took 15 min 49 s on 8 cores, of which ``make mutants`` took 8 min 18 s with three jobs.
+The last ``make mutants`` of the 31 rows (31 passed, 0 failed) took 19 minutes with three jobs on an 8-core machine that was running a coverage run and a synthesis run beside it. The ``M35`` equivalence proof takes about 3.5 minutes of that.
 
 
 One ``make mutants`` of the 26 rows above took 10 min 51 s of wall time with three jobs, on an 8-core machine whose load average stood between 12 and 18 from other builds. Each row is one build at ``-O0``, which took 30 to 65 s under that load, and one test run of 1 to 9 s. The four unmodified builds come on top. The equivalence proof of ``M12`` adds about 2 min 15 s to its row and runs beside the other rows. The added rows of ``regs`` will cost about three more builds.
