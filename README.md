@@ -93,12 +93,12 @@ The gather figures use the same memory, TLB and core.
 
 | Synthesis at the slow corner (WC), 2350 ps clock | Measured | Make target |
 | --- | --- | --- |
-| Cells, macros included / macros | 472,486 / 29 | `make synth` |
-| Area | 65,304 µm² | `make synth` |
-| WNS / failing endpoints | 0 / 0 (worst slack +36.8 ps, `ojv_ord` op record into the coalescer's slots) | `make synth` |
-| Worst slack of paths from `rst_n` | +13.5 ps | `make synth` |
+| Cells, macros included / macros | 478,157 / 37 (29 `fakeregfile_64x64`, 8 `fakeregfile_128x64`) | `make synth` |
+| Area | 68,473 µm² | `make synth` |
+| WNS / failing endpoints | 0 / 0 (worst slack +116.4 ps, `ojv_ord` op record to `m_vrfa_reg`) | `make synth` |
+| Worst slack of paths from `rst_n` | +228.1 ps | `make synth` |
 
-These synthesis figures are for the RTL with the element engine, the coalescer and the list fills, before the list-store logic landed (see Synthesis in `doc/`). At this size a layout runs at reduced size or unit by unit, not whole.
+The synthesized netlist has no placement or wire parasitics, so these slacks are upper bounds. At this size a layout runs at reduced size or unit by unit, not whole.
 
 ## Known issues
 
@@ -107,7 +107,7 @@ These synthesis figures are for the RTL with the element engine, the coalescer a
 - The formal proofs are bounded (depths 12 to 26 at VLEN 128, four read IDs and four tags) and cover only the read tracker and writeback.
 - Coverage counts Verilator's line and branch points; continuous assignments without `?:` (most of the decode in `ojv_disp`) carry no point, and expression and toggle coverage are not collected.
 - Spike is not served by this machine's package registries, so the Spike co-simulation of the requirements is not built; the nearest served ISS with RVV has not been set up either.
-- `make synth` has not been run on the list-store logic of `ojv_ord` and `ojv_xlat` and the banked page list, which landed after the last run. The slacks of the last run (+36.8 ps worst, +13.5 ps on the reset fan-out) come from a netlist without placement or wire parasitics. Layout has not been run.
+- Layout has not been run, and the slacks of `make synth` (+116.4 ps worst) come from a netlist without placement or wire parasitics.
 - `s_kill_tag` to `m_cpl_valid` failed by 1.3 ps at WC in one `make synth` run and passed in the next with the same RTL on that path, after two restructurings of the kill filter (from -197.9 ps). Its margin is within the run-to-run variation of the mapping, so it must be watched in layout.
 - `ojv_agu_elem.v` is about 850 lines, over the team's split size of about 600.
 - A dense strided or segment line that holds more than eight pieces is read once per eight pieces (review row L4), and a strided pass that starts at vstart > 0 spends 10 cycles on vstart x stride. No target covers these cases.
