@@ -10,7 +10,7 @@ VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 
-UNIT_TESTS := agu agu_elem coal rtrk st
+UNIT_TESTS := agu agu_elem coal rtrk st secded
 
 .PHONY: all ci lint elab test test-unit test-top mutants clean
 

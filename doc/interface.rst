@@ -53,7 +53,7 @@ The product is built with the defaults. The formal harness builds the same RTL w
 Clock and reset
 ---------------
 
-There is one clock ``clk`` and one synchronous active-low reset ``rst_n``. While ``rst_n`` is low every ready output (``s_disp_ready``, ``s_fence_ready``, ``m_axi_rready``, ``m_axi_bready``, ``s_apb_pready``) and every valid output is low, so no port accepts or offers a transfer. Reset clears the dispatch queue, the tag table, the op table, the read-ID free list (every ID free), the page cache, the write tracker, the counters, the error log and the interrupt. It does not clear the RAM contents (reassembly buffer, store slots, operand images, read descriptors), which are never read before they are written. The AXI, APB, TLB and core peers must be reset together with the block: a response that arrives in the first cycle after reset for a request made before reset is a protocol error. Every port may be used in the first cycle after ``rst_n`` rises.
+There is one clock ``clk`` and one synchronous active-low reset ``rst_n``. While ``rst_n`` is low every ready output (``s_disp_ready``, ``s_fence_ready``, ``m_axi_rready``, ``m_axi_bready``, ``s_apb_pready``) and every valid output is low, so no port accepts or offers a transfer. Reset clears the dispatch queue, the tag table, the op table, the read-ID free list (every ID free), the page cache, the write tracker, the counters, the error log and the interrupt. It does not clear the RAM contents (reassembly buffer, store slots, operand images, read descriptors), which are never read before they are written. The AXI, APB, TLB and core peers must be reset together with the block: a response that arrives in the first cycle after reset for a request made before reset is a protocol error. Every port may be used in the first cycle after ``rst_n`` rises. A reset in mid-traffic abandons every op, read and write without a completion, log entry or interrupt; the peers are reset with the block, so nothing of the old traffic returns.
 
 Micro-op dispatch
 -----------------
@@ -152,7 +152,7 @@ A tag is held from the cycle its op is accepted until the cycle it is committed 
 
 Kill and commit may arrive in the same cycle for different tags. A new op is accepted at most 6 cycles after a kill, whatever is outstanding.
 
-The fence handshake completes only when the LSU holds no op, has no read, write or TLB request outstanding and no completion pending; the page cache is empty from the next cycle on. The core must fence on every change of privilege, ``satp``, ``SUM`` or ``MXR``.
+The fence handshake completes only when the LSU holds no op, has no read, write or TLB request outstanding (a timed-out read or write counts until its late response) and no completion pending; the page cache is empty from the next cycle on. The core must fence on every change of privilege, ``satp``, ``SUM`` or ``MXR``.
 
 Completion
 ----------
@@ -278,7 +278,7 @@ The APB slave (``s_apb_psel``, ``s_apb_penable``, ``s_apb_pwrite``, ``s_apb_padd
      - ``IRQ_STATUS``
      - RW1C
      - 0
-     - [0] error logged, [1] log overflow
+     - [0] imprecise error logged, [1] log overflow, [2] uncorrectable load error logged
    * - 0x014
      - ``IRQ_ENABLE``
      - RW
@@ -303,12 +303,12 @@ The APB slave (``s_apb_psel``, ``s_apb_penable``, ``s_apb_pwrite``, ``s_apb_padd
      - ``ELOG_STATUS``
      - RO
      - 0
-     - [2:0] entries in the error log (0 to 4), [8] overflow since the last pop of an empty log
+     - [2:0] entries in the error log (0 to 4), [8] overflow (a copy of ``IRQ_STATUS`` [1]), [23:16] errors dropped because the log was full, saturating at 255 and cleared with ``IRQ_STATUS`` [1]
    * - 0x034
      - ``ELOG_CAUSE``
      - RO
      - 0
-     - [3:0] cause of the oldest entry
+     - [3:0] cause of the oldest entry, [13:8] AXI ID of its transfer (write-tracker entry or read ID), [16] the ID field is valid
    * - 0x038
      - ``ELOG_ADDR_LO``
      - RO
@@ -325,7 +325,44 @@ The APB slave (``s_apb_psel``, ``s_apb_penable``, ``s_apb_pwrite``, ``s_apb_padd
      - none
      - writing any value removes the oldest entry
 
-``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero. The error log is a four-entry FIFO of imprecise errors. A new error when the log is full is dropped and sets the overflow flag and ``IRQ_STATUS`` [1]. Log causes are 1 BRESP SLVERR, 2 BRESP DECERR, 3 write response timeout, 4 store data uncorrectable, 5 operand image uncorrectable, 6 perform-pass translation fault. A logged line is not written again. The C header ``sw/ojv_regs.h`` gives the same map.
+``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero. The error log is a four-entry FIFO, described under Errors below. A write of 1 to ``IRQ_STATUS`` [1] also clears the dropped count. A write to a counter register ``CE_*`` clears it, whatever the value written. The C header ``sw/ojv_regs.h`` gives the same map.
+
+Errors
+------
+
+Every 64-bit granule of the reassembly buffer, of the store data slots and of the operand images is stored with eight check bits of a (72,64) SECDED code (Hsiao code: data bit i has the i-th odd-weight column, the 56 weight-3 columns in ascending order and then the first eight weight-5 columns). The check bits are written with the data, never read back into it, and never scrubbed. A read that finds a single-bit error corrects it and adds one to the buffer's ``CE_*`` counter per corrected granule. The counters saturate at 0xFFFF. Reads happen as follows, so a permanent error is counted at every read that meets it:
+
+- wb reads a reassembly slot once, for a beat with RRESP OKAY whose ID is not discarded. A discarded beat, an error beat and a timeout are not decoded and not counted.
+- st reads a data slot once per line assembled from it (a contiguous store reads each slot once).
+- The AGU reads an operand image once per pass that needs it, through ``st``, which decodes it.
+
+A double-bit error (any uncorrectable syndrome) has these outcomes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Where
+     - Outcome
+   * - reassembly buffer, granule used by an active element of the line
+     - precise trap, cause 19, at the lowest active element of the line with a byte in a bad granule (a fault-only-first load with that element above 0 is trimmed instead), and a log entry of cause 7 with the line's physical address and read ID, which sets ``IRQ_STATUS`` [2]
+   * - reassembly buffer, granule used by no active element of the line
+     - ignored
+   * - store data slot, read after commit
+     - the line is not sent (no AW, no W), log entry of cause 4 with the line's physical address
+   * - operand image, read by the check pass of a strided or indexed store (before commit)
+     - precise trap, cause 19, at the lowest element whose mask bit or index lies in a bad granule, active or not
+   * - operand image, read by a perform pass (after commit)
+     - the elements whose mask bit or index lies in a bad granule are not sent, log entry of cause 5 with address 0, one entry per image read that finds a bad granule
+
+An op with several errors reports the lowest element. A granule that no active element uses is decoded and counted like any other in the slots and images.
+
+**Read watchdog.** With ``RD_WDOG`` = L not zero, a read whose R beat has not arrived L cycles after its AR handshake times out, at the latest L + L/4 + 8 cycles after the handshake (a coarse timer serves all 64 IDs). A timeout is an access fault (cause 5) at the lowest active element of the line, reported like an RRESP error. The read ID stays allocated, and its late beat, whenever it comes, only frees it: the beat writes nothing and reports nothing. An ordered indexed op treats a timed-out line as returned, so its next line may issue. A change of ``RD_WDOG`` applies to reads issued after it. With L = 0 a read waits for its beat forever.
+
+**Write watchdog.** With ``WR_WDOG`` = L not zero, a write whose B has not arrived L cycles after its AW handshake times out within the same bound. A timeout logs cause 3 with the line's physical address and write-tracker entry and counts the write as finished for its store, so the store can leave the op table. The write-tracker entry stays allocated until the late B, and a later write with a common strobed byte to the same line keeps waiting for it; the late B frees the entry and reports nothing.
+
+**Write errors.** A BRESP of SLVERR (cause 1) or DECERR (cause 2) is logged with the line's physical address and write-tracker entry. Memory may or may not hold the line's data.
+
+**The error log** is a FIFO of four entries with the oldest visible in ``ELOG_CAUSE``, ``ELOG_ADDR_LO`` and ``ELOG_ADDR_HI``; ``ELOG_POP`` removes it. Causes 1 to 5 set ``IRQ_STATUS`` [0], cause 7 sets ``IRQ_STATUS`` [2]. An error that finds the log full is dropped, counted in ``ELOG_STATUS`` [23:16] and sets ``IRQ_STATUS`` [1]. Errors of one cycle enter the log in this order: write tracker, store assembly, operand images, wb. Cause 6 (a fault reply to a perform-pass translation) is reserved and never logged, because a perform pass never translates: contiguous stores carry the frames of their check and list stores read theirs from the page list.
 
 Element semantics
 -----------------

@@ -321,6 +321,23 @@ st
 
 Store lines from ``xlat`` are assembled from the slots (``sl_rel`` and ``sl_rot`` give the source registers, as for loads) and sent with AW and W. The write tracker holds each write from AW until B and holds back a line that shares a strobed byte with a tracked write to the same physical line. A contiguous store reads each of its slots exactly once, in order, during its perform pass, so each slot is free again as soon as it has been read, and the store's whole slot reservation goes back to ``st_free_slots`` at its first read. The next store can then be admitted and captures into the slots as they come free; this overlap is what lets an LMUL-8 ``vse64`` stream keep 32 slots busy. It cannot deadlock, because the performing store is committed and its pass never waits for capture. ``st_done_valid``/``st_done_ent`` report that a store's perform pass has ended (its end item was assembled) and it has no write in flight; its slots and images are free then at the latest, and ``ord`` frees the entry. A killed (uncommitted) store frees its slots and images in the kill cycle. The registered ``st_free_slots`` and ``st_free_imgs`` show an allocation or a release one cycle later, which errs on the safe side.
 
+Errors, SECDED and watchdogs
+----------------------------
+
+SECDED is done by two shared combinational modules for one 64-bit granule: ``ojv_secded_enc`` (``data`` to ``check``) and ``ojv_secded_dec`` (``data`` and ``check`` to ``data_out``, ``corrected``, ``uncorrectable``). The column table is in ``ojv_secded_cols.vh``. A 512-bit line uses eight of each, and its 64 check bits sit above the data in the same RAM word (granule g at bits ``VLEN + 8g`` to ``VLEN + 8g + 7``), so the reassembly buffer, the data slots and the operand images become 576 bits wide. Each user registers the decoder outputs in a stage of its own where the clock needs it.
+
+*Reads.* ``rtrk`` encodes each R beat before it writes the slot. ``rb_rd_check`` comes with ``rb_rd_data``, and the descriptor gains the line's physical address (``rb_rd_line``) for the error log. ``wb`` decodes a slot it reads for an OKAY beat that is not discarded. Corrected granules go to ``regs`` as a count per cycle (``ce_rb_count``, 0 to 8). An uncorrectable granule turns its eight bytes into bad bytes. The lowest active element of the line with a bad byte gets cause 19, which binds in the per-tag state like a read error, and the line is logged on ``wb``'s error report (cause 7, line, read ID).
+
+*Read watchdog.* ``rtrk`` keeps a tick counter that fires every ``RD_WDOG / 4 + 1`` cycles (the integer quarter) and a 3-bit age per ID, cleared at the AR handshake and counted up at each tick until the beat arrives. An ID whose age reaches 5 has timed out. Its discard bit and its timed-out flag are set, its ordered flag is cleared, and a timeout entry (``rb_timeout``) is queued for ``wb`` when no beat is queued in that cycle, one per cycle. ``wb`` counts the timeout entry off like an error beat (cause 5 at ``rb_rd_elem``), reads no slot data and does not return the ID. The late beat is queued as usual and, being discarded, only returns the ID. A beat that arrives in the cycle of its timeout wins and no timeout is reported. The beat queue must hold two entries per ID.
+
+*Store arrays.* ``st`` encodes port B data into the data slots and port A data into the images as it captures them. The assembly decodes each slot read, counts corrected granules (``ce_sd_count``) and carries a bad-byte vector through its byte rotation and carry register beside the data. A line with a strobed bad byte is not sent and is reported on ``st``'s error report (cause 4, line). It still counts as assembled for the store, so the pass ends normally. ``st`` decodes image reads for the AGU, counts corrected granules (``ce_oi_count``) and returns the corrected word with ``img_rd_bad`` (one bit per granule) two cycles after the request, as before.
+
+*Images in the AGU.* An index or mask bit that comes from a bad granule poisons its element. In a check pass the element engine reports the lowest poisoned element at or above ``VSTART`` (and below ``EVL``) once, on ``poison_valid``/``poison_ent``/``poison_elem`` to ``ord``. ``ord`` completes the store with the lower of that element (cause 19) and the check's own fault element. In a perform pass a poisoned element is treated as masked off, and every image read that returned a bad granule raises the AGU's error report (cause 5, line 0). The contiguous walker treats mask bits from a bad granule the same way.
+
+*Write watchdog.* The write tracker uses the same coarse timer with ``WR_WDOG``, from the AW handshake. A timed-out entry reports cause 3 with its line and entry, is counted as finished for its store (so ``st_done`` can follow), and keeps its line and strobes for the overlap hold until its late B, which frees it and reports nothing. Several entries can time out in the same tick, so the tracker reports them one per cycle from per-entry flags.
+
+*Error reports to regs.* Four sources each raise at most one report per cycle, without a ready: the write tracker and the assembly (both through ``st``), the AGU and ``wb``. A report carries ``*_err_valid``, ``*_err_cause`` (``OJV_LOG_*``), ``*_err_line`` (physical line address bits 47 to 6), ``*_err_id_valid`` and ``*_err_id``. ``regs`` appends every report of a cycle to the log in that source order and drops and counts those that do not fit. The corrected-error counts ``ce_rb_count``, ``ce_sd_count`` and ``ce_oi_count`` are added to their saturating counters in the next cycle.
+
 Completion arbiter
 ------------------
 

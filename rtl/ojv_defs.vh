@@ -38,6 +38,20 @@
 `define OJV_AXI_SLVERR 2'b10
 `define OJV_AXI_DECERR 2'b11
 
+// SECDED granule and check bits
+`define OJV_GRAN_W 64
+`define OJV_CHK_W 8
+
+// Error log causes
+`define OJV_LOG_W 4
+`define OJV_LOG_BRESP_SLVERR 4'd1
+`define OJV_LOG_BRESP_DECERR 4'd2
+`define OJV_LOG_WR_TIMEOUT 4'd3
+`define OJV_LOG_SLOT_DBE 4'd4
+`define OJV_LOG_IMG_DBE 4'd5
+`define OJV_LOG_PERFORM_FAULT 4'd6
+`define OJV_LOG_LOAD_DBE 4'd7
+
 // AGU pass kinds
 `define OJV_PASS_LOAD 2'd0
 `define OJV_PASS_CHECK 2'd1

@@ -1,5 +1,7 @@
 +incdir+rtl
 rtl/ojv_fifo.v
+rtl/ojv_secded_enc.v
+rtl/ojv_secded_dec.v
 rtl/ojv_ram_1r1w.v
 rtl/ojv_cpl_arb.v
 rtl/ojv_disp.v

@@ -1,6 +1,8 @@
 +incdir+rtl
 +define+OJV_SYNTH_MACROS
 rtl/ojv_fifo.v
+rtl/ojv_secded_enc.v
+rtl/ojv_secded_dec.v
 rtl/ojv_ram_macro.v
 rtl/ojv_ram_1r1w.v
 rtl/ojv_cpl_arb.v
