@@ -345,10 +345,30 @@ module ojv_lsu #(
   wire                       rid_free_valid;
   wire [          RID_W-1:0] rid_free_id;
 
-  // Error reporting
-  wire                       werr_valid;
-  wire [                3:0] werr_cause;
-  wire [         LINE_W-1:0] werr_line;
+  // Error reports and corrected-error counts
+  wire                       wtrk_err_valid;
+  wire [                3:0] wtrk_err_cause;
+  wire [         LINE_W-1:0] wtrk_err_line;
+  wire                       wtrk_err_id_valid;
+  wire [                5:0] wtrk_err_id;
+  wire                       asm_err_valid;
+  wire [                3:0] asm_err_cause;
+  wire [         LINE_W-1:0] asm_err_line;
+  wire                       asm_err_id_valid;
+  wire [                5:0] asm_err_id;
+  wire                       agu_err_valid;
+  wire [                3:0] agu_err_cause;
+  wire [         LINE_W-1:0] agu_err_line;
+  wire                       agu_err_id_valid;
+  wire [                5:0] agu_err_id;
+  wire                       wb_err_valid;
+  wire [                3:0] wb_err_cause;
+  wire [         LINE_W-1:0] wb_err_line;
+  wire                       wb_err_id_valid;
+  wire [                5:0] wb_err_id;
+  wire [                3:0] ce_rb_count;
+  wire [                3:0] ce_sd_count;
+  wire [                3:0] ce_oi_count;
   wire [               15:0] rd_wdog_limit;
   wire [               15:0] wr_wdog_limit;
 
@@ -850,12 +870,34 @@ module ojv_lsu #(
       .m_axi_bresp    (m_axi_bresp),
       .st_done_valid  (st_done_valid),
       .st_done_ent    (st_done_ent),
-      .werr_valid     (werr_valid),
-      .werr_cause     (werr_cause),
-      .werr_line      (werr_line),
+      .werr_valid     (wtrk_err_valid),
+      .werr_cause     (wtrk_err_cause),
+      .werr_line      (wtrk_err_line),
       .wr_wdog_limit  (wr_wdog_limit),
       .idle           (st_idle)
   );
+
+  // Error sources not yet driven
+  assign wtrk_err_id_valid = 1'b0;
+  assign wtrk_err_id = 6'd0;
+  assign asm_err_valid = 1'b0;
+  assign asm_err_cause = 4'd0;
+  assign asm_err_line = {LINE_W{1'b0}};
+  assign asm_err_id_valid = 1'b0;
+  assign asm_err_id = 6'd0;
+  assign agu_err_valid = 1'b0;
+  assign agu_err_cause = 4'd0;
+  assign agu_err_line = {LINE_W{1'b0}};
+  assign agu_err_id_valid = 1'b0;
+  assign agu_err_id = 6'd0;
+  assign wb_err_valid = 1'b0;
+  assign wb_err_cause = 4'd0;
+  assign wb_err_line = {LINE_W{1'b0}};
+  assign wb_err_id_valid = 1'b0;
+  assign wb_err_id = 6'd0;
+  assign ce_rb_count = 4'd0;
+  assign ce_sd_count = 4'd0;
+  assign ce_oi_count = 4'd0;
 
   ojv_regs #(
       .VLEN    (VLEN),
@@ -863,22 +905,42 @@ module ojv_lsu #(
       .NUM_WIDS(NUM_WIDS),
       .PA_W    (PA_W)
   ) u_regs (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .s_apb_psel   (s_apb_psel),
-      .s_apb_penable(s_apb_penable),
-      .s_apb_pwrite (s_apb_pwrite),
-      .s_apb_paddr  (s_apb_paddr),
-      .s_apb_pwdata (s_apb_pwdata),
-      .s_apb_prdata (s_apb_prdata),
-      .s_apb_pready (s_apb_pready),
-      .s_apb_pslverr(s_apb_pslverr),
-      .werr_valid   (werr_valid),
-      .werr_cause   (werr_cause),
-      .werr_line    (werr_line),
-      .rd_wdog_limit(rd_wdog_limit),
-      .wr_wdog_limit(wr_wdog_limit),
-      .irq          (irq)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_apb_psel       (s_apb_psel),
+      .s_apb_penable    (s_apb_penable),
+      .s_apb_pwrite     (s_apb_pwrite),
+      .s_apb_paddr      (s_apb_paddr),
+      .s_apb_pwdata     (s_apb_pwdata),
+      .s_apb_prdata     (s_apb_prdata),
+      .s_apb_pready     (s_apb_pready),
+      .s_apb_pslverr    (s_apb_pslverr),
+      .wtrk_err_valid   (wtrk_err_valid),
+      .wtrk_err_cause   (wtrk_err_cause),
+      .wtrk_err_line    (wtrk_err_line),
+      .wtrk_err_id_valid(wtrk_err_id_valid),
+      .wtrk_err_id      (wtrk_err_id),
+      .asm_err_valid    (asm_err_valid),
+      .asm_err_cause    (asm_err_cause),
+      .asm_err_line     (asm_err_line),
+      .asm_err_id_valid (asm_err_id_valid),
+      .asm_err_id       (asm_err_id),
+      .agu_err_valid    (agu_err_valid),
+      .agu_err_cause    (agu_err_cause),
+      .agu_err_line     (agu_err_line),
+      .agu_err_id_valid (agu_err_id_valid),
+      .agu_err_id       (agu_err_id),
+      .wb_err_valid     (wb_err_valid),
+      .wb_err_cause     (wb_err_cause),
+      .wb_err_line      (wb_err_line),
+      .wb_err_id_valid  (wb_err_id_valid),
+      .wb_err_id        (wb_err_id),
+      .ce_rb_count      (ce_rb_count),
+      .ce_sd_count      (ce_sd_count),
+      .ce_oi_count      (ce_oi_count),
+      .rd_wdog_limit    (rd_wdog_limit),
+      .wr_wdog_limit    (wr_wdog_limit),
+      .irq              (irq)
   );
 
   ojv_cpl_arb u_cpl_arb (

@@ -28,10 +28,32 @@ module ojv_regs #(
     output wire        s_apb_pready,
     output wire        s_apb_pslverr,
 
-    // Imprecise write errors
-    input wire                             werr_valid,
-    input wire [                      3:0] werr_cause,
-    input wire [PA_W-$clog2(VLEN / 8)-1:0] werr_line,
+    // Error reports
+    input wire                             wtrk_err_valid,
+    input wire [                      3:0] wtrk_err_cause,
+    input wire [PA_W-$clog2(VLEN / 8)-1:0] wtrk_err_line,
+    input wire                             wtrk_err_id_valid,
+    input wire [                      5:0] wtrk_err_id,
+    input wire                             asm_err_valid,
+    input wire [                      3:0] asm_err_cause,
+    input wire [PA_W-$clog2(VLEN / 8)-1:0] asm_err_line,
+    input wire                             asm_err_id_valid,
+    input wire [                      5:0] asm_err_id,
+    input wire                             agu_err_valid,
+    input wire [                      3:0] agu_err_cause,
+    input wire [PA_W-$clog2(VLEN / 8)-1:0] agu_err_line,
+    input wire                             agu_err_id_valid,
+    input wire [                      5:0] agu_err_id,
+    input wire                             wb_err_valid,
+    input wire [                      3:0] wb_err_cause,
+    input wire [PA_W-$clog2(VLEN / 8)-1:0] wb_err_line,
+    input wire                             wb_err_id_valid,
+    input wire [                      5:0] wb_err_id,
+
+    // Corrected errors per cycle
+    input wire [3:0] ce_rb_count,
+    input wire [3:0] ce_sd_count,
+    input wire [3:0] ce_oi_count,
 
     output wire [15:0] rd_wdog_limit,
     output wire [15:0] wr_wdog_limit,
@@ -105,6 +127,22 @@ module ojv_regs #(
   wire    [         31:0] elog_addr_hi;
 
   integer                 i;
+
+  // Only the write tracker is logged until the other sources are appended
+  wire                    werr_valid;
+  wire    [          3:0] werr_cause;
+  wire    [   LINE_W-1:0] werr_line;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                    pending_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign werr_valid = wtrk_err_valid;
+  assign werr_cause = wtrk_err_cause;
+  assign werr_line = wtrk_err_line;
+  assign pending_unused = ^{wtrk_err_id_valid, wtrk_err_id, asm_err_valid, asm_err_cause, asm_err_line,
+                            asm_err_id_valid, asm_err_id, agu_err_valid, agu_err_cause, agu_err_line,
+                            agu_err_id_valid, agu_err_id, wb_err_valid, wb_err_cause, wb_err_line,
+                            wb_err_id_valid, wb_err_id, ce_rb_count, ce_sd_count, ce_oi_count};
 
   assign setup = s_apb_psel && !s_apb_penable;
   assign write = s_apb_psel && s_apb_penable && s_apb_pwrite;
