@@ -1,10 +1,14 @@
 # Murphi protocol models, run with rumur outside CI
 
 MODEL_DIR := build/model
-MODEL_NAMES := messages pipeline gather
+MODEL_NAMES := messages pipeline gather writes
 MODEL_RUMUR_FLAGS := --quiet --pack-state off --set-capacity 6000000000 --colour off --threads 2
 
 .PHONY: model
+
+# The write model ends its run in a final state instead of starting over, so
+# only a state with no enabled rule is a deadlock.
+$(MODEL_DIR)/writes.c: MODEL_RUMUR_FLAGS += --deadlock-detection stuck
 
 $(MODEL_DIR)/%.c: model/%.m
 	@mkdir -p $(MODEL_DIR)
