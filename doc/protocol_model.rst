@@ -2,14 +2,16 @@ Protocol models
 ===============
 
 The ordering, kill and read-ID rules of the LSU are model-checked in Murphi
-with rumur before the ordering and kill-drain logic is written. There are three
+with rumur before the ordering and kill-drain logic is written. There are four
 models under ``model/``. The message model follows one op at a time through
 dispatch, translation, AXI and wb, with every message as its own step, so any
 interleaving of messages is explored. The pipeline model steps ord, the queue
 and the AGU one clock at a time with all their tables and asks whether the
 scheduling can stall forever or leak an entry. The gather model checks the
 rules that came with the list ops (ordered issue, checked load frames,
-destination restore of gathers, wide list loads) at message level.
+destination restore of gathers, wide list loads) at message level. The write
+model checks the write tracker, the write watchdog and the imprecise errors
+before that part of st is written.
 ``make model`` builds them with rumur into ``build/model/``, compiles them
 with ``cc -O2 -mcx16``, and runs each on two threads under a 300 s limit. It
 fails when a checker reports an error, times out, or does not print its normal
@@ -254,6 +256,77 @@ dispatch order, and that nothing deadlocks.
      - 1
      - 1
 
+Write model
+-----------
+
+The write model follows committed stores from commit to their last B, with
+the write tracker, the write response watchdog, the imprecise errors, the
+error log and the fence. Stores are dispatched, committed in order, or killed
+by tag as in the other models (one kill per run, applied in a later step).
+Capture and check are not modelled, so a store has completed once it is
+dispatched. After commit the stores perform one pass at a time in commit
+order. A pass takes its line writes in element order. Each line is either
+suppressed (a double-bit error in its data slot or operand image, or a fault
+on its perform-pass translation) or sent as AW and W together into a free
+tracker entry. A line waits while a tracker entry holds a strobed byte in
+common with it on the same line, and a waiting line stalls its pass and every
+pass behind it.
+
+AXI does not order writes with different IDs, so the memory applies a write
+at any step between its AW and its B. An OKAY response comes only after the
+write has been applied. SLVERR or DECERR may come with or without it. The
+watchdog can time out any write that has no B yet, which stands for every
+setting of ``WR_WDOG``. In the second start state a timed-out write may also
+lose its B for good. Software takes the interrupt in one step that empties the
+log, clears the overflow flag and clears ``IRQ_STATUS``.
+
+A tracker record has two flags that the design keeps together: ``valid`` for
+the write on the bus from AW to B, and ``hold`` for the tracker's own
+allocation, which blocks the entry's ID and holds later lines. Keeping them
+apart lets a copy of the model free the entry while its write is still on the
+bus.
+
+.. list-table:: Write model sizes
+   :header-rows: 1
+
+   * - Item
+     - Size
+   * - Stores per run, op table
+     - 2, 2
+   * - Line writes per store
+     - 2, each with no byte, one byte or both bytes strobed
+   * - Physical lines, bytes per line
+     - 1, 2
+   * - Write-tracker entries, tags
+     - 2, 2
+   * - Error log entries
+     - 1
+   * - Kills and fences per run
+     - 1 and 1, each at any point
+
+The model checks these properties:
+
+* Memory takes the writes to every byte in commit order and element order.
+  Each applied write must be younger than the value it replaces.
+* At the end of a run, every byte whose last sent write had no error or
+  timeout holds that write's value. A suppressed line is never sent, so its
+  bytes keep the value before it.
+* Lines are sent in commit and element order, only by committed stores that
+  were not killed. A kill never reaches a committed store.
+* No AW uses an ID whose previous write has not had its B.
+* Every write is logged at most once. ``IRQ_STATUS`` [0] is set while the log
+  holds an entry, and [1] while the overflow flag is set.
+* A store's count of writes in flight always equals its tracker entries that
+  have not timed out, and a fence is accepted only when no write is counted.
+* No deadlock. A run ends when every store has left, the fence has been
+  accepted and every tracker entry is free or has lost its B. The only other
+  state that may have no move is one where a pass waits on an entry whose B
+  will never come.
+
+The model does not start over, so it is built with rumur's ``stuck``
+deadlock detection and ends in a final state. Every step makes progress, so
+there is no cycle that this detection would miss.
+
 Results
 -------
 
@@ -283,6 +356,17 @@ The models were run with rumur 2025.02.02 on two threads, through
      - 20,157,075
      - 159 s
      - no error found
+   * - writes
+     - 707,848
+     - 3,836,134
+     - 19 s
+     - no error found
+
+The write model's line comes from a later ``make model`` run on a machine
+with a load average of about 13. In that run the other three found no error
+either, with the same state counts, but took 156 s, 257 s and 272 s. The
+pipeline and gather models are therefore close to the 300 s limit on a busy
+machine.
 
 Each part of the gather model was also run alone, by building a copy with
 only its start state.
@@ -328,6 +412,14 @@ for the other parts, so it allows one change per round. The pipeline model
 with rumur's liveness properties (the op table drains, each held op starts)
 did not finish its liveness proof in 290 s, which is why stuttering detection
 with a restart replaces them.
+
+The write model also did not finish at larger sizes. With two physical lines,
+two stores per run and ordered indexed stores, it passed 5.6 million states in
+300 s, and with three stores 10 million, both without an error. It was then
+cut to one line of two bytes, which still gives lines with common and with
+disjoint strobes, and the ordered stores were taken out. Seven faults were
+planted in copies of the write model (cases W1 to W7 below). Each was
+reported within 10 s on one thread, after 1,863 to 235,800 states.
 
 Decisions
 ---------
@@ -411,6 +503,44 @@ The gather model added these.
   offered fill of a killed tag (case G8).
 * When ord allocates an entry it clears the entry's column in every other row
   of the age matrix (case G10).
+
+The write model added these. The interface does not say them yet.
+
+* A write timeout is logged once with cause 3 and raises the interrupt. It
+  takes the write off its store's count of writes in flight, so the store can
+  leave ord once its pass has ended. The tracker entry stays allocated, with
+  its line and strobes, until the late B. So its AWID is not reused, and later
+  writes with a byte in common on that line still wait (cases W1 and W3).
+* The late B frees the entry and does nothing else. Whatever its BRESP, it
+  logs nothing and changes no count (W4).
+* A B that never comes keeps its entry for good. A later write with a byte in
+  common on that line then never goes out, and its pass and every pass behind
+  it stall. Other writes go on with one entry fewer. Only reset recovers, and
+  the cause 3 entry is the report. Freeing the entry instead lets the late
+  write land over a younger one that was never logged (W1), which we take to
+  be worse than a hang that was logged. The same holds for the ordered write
+  register, so the gather decision that a held ordered line cannot deadlock
+  needs every B to come.
+* A line suppressed for causes 4, 5 or 6 sends nothing, takes no tracker
+  entry, does not wait for the overlap hold and is not counted in flight. It
+  is logged once and the pass goes on with the next line (W6).
+* A B with SLVERR or DECERR takes the write off the count as OKAY does and is
+  logged once. Its bytes then hold whatever the slave left, old or new.
+* An error that finds the log full is dropped and sets the overflow flag. It
+  is not logged later.
+* A write is outstanding for the fence while it is counted in a store's
+  writes in flight. A timed-out write whose B has not come is not, or a lost B
+  would hold every later fence (W5). Because a store leaves ord only with its
+  count at zero, the fence needs no check beyond an empty op table on the
+  write side.
+* With the first rule, a younger load that an older store's range holds is
+  released when the store leaves, which after a timeout is before the late B.
+  The load may then read the bytes from before the write. That write is
+  already logged as failed, so we accept it. This model has no loads and does
+  not check it.
+* Two rules come from the read side and are not shown here, because the model
+  works at message level: a B and a timeout in the same cycle count as the B,
+  and the watchdog runs from the AW handshake.
 
 Counterexamples and their tests
 -------------------------------
@@ -552,6 +682,81 @@ store's checks. Its test is G4's.
        store has left ord, and it returns the store's data.
      - ``pm_g11_list_waits_committed_store``, ``gather_after_held_store``
 
+The write model met no counterexample while it was written. Every case
+below comes from a fault planted in a copy of it, one for each rule of the
+write side that the RTL could get wrong or that we had to choose. The model's
+traces have both writes in one store, as a scatter with a repeated index
+would, and the tests use two unit-stride stores instead until scatters are
+built. Every test sets ``IRQ_ENABLE`` to 3 and checks the log through APB.
+
+.. list-table:: Cases from the write model
+   :header-rows: 1
+   :widths: 5 20 30 30 15
+
+   * - ID
+     - Found by
+     - Sequence and timing
+     - Expected outcome
+     - Test
+   * - W1
+     - planted: the tracker entry stops holding at the timeout but keeps its
+       ID
+     - ``WR_WDOG`` is 100. ``vse64`` S1 writes line A. The memory holds its
+       B 400 cycles and applies its data just before that B. ``vse32`` S2
+       writes bytes 0 to 31 of A and is committed after S1.
+     - One log entry, cause 3 with A's address, and ``irq`` about 100 cycles
+       after S1's AW. S2's AW comes after S1's late B. A ends with S2's bytes
+       0 to 31 and S1's bytes 32 to 63. S2 and the late B log nothing.
+       Under the fault, S1's late data lands over S2's.
+     - ``pm_w1_timeout_holds_overlap``
+   * - W2
+     - planted: the tracker entry and its ID are freed at the timeout
+     - As W1.
+     - No AWID is used again before the B of its previous write. Under the
+       fault, S2 takes S1's ID while S1's write has no B.
+     - ``pm_w1_timeout_holds_overlap``
+   * - W3
+     - planted: a store counts a timed-out write until its late B
+       (deadlock)
+     - ``WR_WDOG`` is 100. ``vse32`` S1 writes bytes 0 to 31 of line A. The
+       memory applies its data at the AW and never returns its B. The core
+       then asks for a fence, and after it dispatches a ``vle64`` L of A, a
+       ``vse32`` S2 to bytes 32 to 63 of A and a ``vse64`` S3 to bytes 0 to 7
+       of A, and commits each. The test ends 2,000 cycles later.
+     - Cause 3 is logged once with ``irq``. The fence is accepted after the
+       timeout. L completes with S1's bytes. S2's AW goes out without
+       waiting and its B logs nothing. S3 completes, but its AW never goes
+       out. No other log entry.
+     - ``pm_w3_timeout_b_never``
+   * - W4
+     - planted: a late B with SLVERR is logged as well
+     - ``WR_WDOG`` is 100. ``vse64`` S1 writes line A, and its B comes 400
+       cycles later with SLVERR. ``vse64`` S2 then writes A.
+     - Exactly one log entry, cause 3, and no overflow. S2's AW comes after
+       S1's late B, and S2's OKAY logs nothing.
+     - ``pm_w4_late_error_b``
+   * - W5
+     - planted: the fence waits until every tracker entry is free
+       (deadlock)
+     - As W3.
+     - The fence is accepted after the timeout although S1's B never comes.
+     - ``pm_w3_timeout_b_never``
+   * - W6
+     - planted: a suppressed line is counted as a write in flight (deadlock)
+     - ``vse64`` at LMUL 2 writes lines A and B. After it completes and
+       before it is committed, the testbench flips two bits of the store
+       slot that holds B's data. The core commits it, then asks for a fence
+       and dispatches a ``vle64`` of B.
+     - AW for A only. One log entry, cause 4 with B's address, and ``irq``.
+       The fence is accepted, and the load returns B's old data.
+     - ``pm_w6_suppressed_line_leaves``
+   * - W7
+     - planted: a kill matches the tag alone
+     - Store S1 (tag 1) is committed and performing. Store S2 reuses tag 1
+       and is killed.
+     - S1's writes all go out, and S2 sends none.
+     - ``store_tag_reuse`` (design review S1)
+
 What the models leave out
 -------------------------
 
@@ -588,6 +793,19 @@ and capture. Its stores complete in the step of their check. Every part
 allows one kill per round, and the line stream, the ID free list and wb are
 reduced to what each part needs.
 
+The write model leaves out loads and their holds, so the early release of a
+load after a timeout is not checked. It also leaves out capture and check (a
+store completes when dispatched), store traps (a trapped store is one whose
+lines above the trap have no byte), ordered indexed stores and the ordered
+write register, more than one physical line, more than two stores per run
+and two lines per store, the split of AW and W and AXI backpressure, the
+watchdog timer (a timeout is a step that may come at any time before the B,
+which covers every limit), same-cycle races, the address and cause in the log
+beyond the three kinds of error, single-bit errors and the corrected-error
+counters, and software that clears ``IRQ_STATUS`` while the log still holds
+entries. An operand-image error is one suppressed line in the model, although
+a corrupt mask or index image can touch every line of the store.
+
 The fence acceptance rule (no op held, no write or TLB request outstanding) is
-not checked by any model. The checked-frames part only lets a fence happen
-when no op is held.
+checked only for writes, by the write model. The checked-frames part only lets
+a fence happen when no op is held.

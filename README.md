@@ -60,7 +60,7 @@ runs, in order:
 | `make coverage` | line, branch and cover-point coverage of the RTL over the same runs as `make test` |
 | `make mutants` | the 31 one-line deliberate test bugs of `dv/mutants/table.tsv`, each applied to a copy of the RTL and run against the test that must catch it |
 
-`make model` runs the three Murphi protocol models outside CI (it needs the `rumur` package). `make synth` synthesizes the full-size design with the OpenROAD flow for ASAP7 and reports timing at the slow corner, also outside CI (it needs `FLOW_HOME`). `.ci/run` installs what the flow needs and calls `make ci`.
+`make model` runs the four Murphi protocol models outside CI (it needs the `rumur` package). `make synth` synthesizes the full-size design with the OpenROAD flow for ASAP7 and reports timing at the slow corner, also outside CI (it needs `FLOW_HOME`). `.ci/run` installs what the flow needs and calls `make ci`.
 
 | Folder | Contents |
 | --- | --- |
