@@ -152,7 +152,7 @@ A tag is held from the cycle its op is accepted until the cycle it is committed 
 
 Kill and commit may arrive in the same cycle for different tags. A new op is accepted at most 6 cycles after a kill, whatever is outstanding.
 
-The fence handshake completes only when the LSU holds no op, has no read, write or TLB request outstanding (a timed-out read or write counts until its late response) and no completion pending; the page cache is empty from the next cycle on. The core must fence on every change of privilege, ``satp``, ``SUM`` or ``MXR``.
+The fence handshake completes only when the LSU holds no op, has no read, write or TLB request outstanding (a timed-out read or write no longer counts, so a response that never comes does not hold the fence) and no completion pending; the page cache is empty from the next cycle on. The core must fence on every change of privilege, ``satp``, ``SUM`` or ``MXR``.
 
 Completion
 ----------
@@ -358,7 +358,7 @@ An op with several errors reports the lowest element. A granule that no active e
 
 **Read watchdog.** With ``RD_WDOG`` = L not zero, a read whose R beat has not arrived L cycles after its AR handshake times out, at the latest L + L/4 + 8 cycles after the handshake (a coarse timer serves all 64 IDs). A timeout is an access fault (cause 5) at the lowest active element of the line, reported like an RRESP error. The read ID stays allocated, and its late beat, whenever it comes, only frees it: the beat writes nothing and reports nothing. An ordered indexed op treats a timed-out line as returned, so its next line may issue. A change of ``RD_WDOG`` applies to reads issued after it. With L = 0 a read waits for its beat forever.
 
-**Write watchdog.** With ``WR_WDOG`` = L not zero, a write whose B has not arrived L cycles after its AW handshake times out within the same bound. A timeout logs cause 3 with the line's physical address and write-tracker entry and counts the write as finished for its store, so the store can leave the op table. The write-tracker entry stays allocated until the late B, and a later write with a common strobed byte to the same line keeps waiting for it; the late B frees the entry and reports nothing.
+**Write watchdog.** With ``WR_WDOG`` = L not zero, a write whose B has not arrived L cycles after its AW handshake times out within the same bound. A timeout logs cause 3 with the line's physical address and write-tracker entry and counts the write as finished for its store, so the store can leave the op table. The write-tracker entry stays allocated until the late B, so its ID is not reused and a later write with a common strobed byte to the same line keeps waiting for it. The late B frees the entry and reports nothing, whatever its BRESP. If the B never comes, the entry stays allocated until reset, and a later write that overlaps it never goes out, which stalls the perform passes behind it. The cause-3 entry is then the only report, because a logged hang is preferred to a silent overwrite.
 
 **Write errors.** A BRESP of SLVERR (cause 1) or DECERR (cause 2) is logged with the line's physical address and write-tracker entry. Memory may or may not hold the line's data.
 
@@ -393,6 +393,7 @@ These are the outcomes wherever requests meet on one address or resource:
 
 - A load sees every older store to an overlapping byte, after that store has committed and performed. The core must commit the store for the load to complete. Physical addresses decide, so two virtual pages mapped to one frame are ordered.
 - A younger store never affects an older load.
+- After a write timeout, its store leaves the op table before the late B, so a younger load held by that store may read the line's bytes as they were before the write. The timeout is logged, and the memory state of a timed-out write is undefined anyway.
 - Stores reach memory only after commit, in commit order for common bytes.
 - Loads are not ordered with each other, except that an ordered indexed op issues each line only after the previous line's R or B response has arrived, so another master sees its accesses in element order.
 - A kill and the killed op's last read beat in the same cycle: the op is removed, the beat is discarded and its read ID returns to the free list.
