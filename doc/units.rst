@@ -328,7 +328,7 @@ SECDED is done by two shared combinational modules for one 64-bit granule: ``ojv
 
 *Reads.* ``rtrk`` encodes each R beat before it writes the slot. ``rb_rd_check`` comes with ``rb_rd_data``, and the descriptor gains the line's physical address (``rb_rd_line``) for the error log. ``wb`` decodes a slot it reads for an OKAY beat that is not discarded. Corrected granules go to ``regs`` as a count per cycle (``ce_rb_count``, 0 to 8). An uncorrectable granule turns its eight bytes into bad bytes. The lowest active element of the line with a bad byte gets cause 19, which binds in the per-tag state like a read error, and the line is logged on ``wb``'s error report (cause 7, line, read ID).
 
-*Read watchdog.* ``rtrk`` keeps a tick counter that fires every ``RD_WDOG / 4 + 1`` cycles (the integer quarter) and a 3-bit age per ID, cleared at the AR handshake and counted up at each tick until the beat arrives. An ID whose age reaches 5 has timed out. Its discard bit and its timed-out flag are set, its ordered flag is cleared, and a timeout entry (``rb_timeout``) is queued for ``wb`` when no beat is queued in that cycle, one per cycle. ``wb`` counts the timeout entry off like an error beat (cause 5 at ``rb_rd_elem``), reads no slot data and does not return the ID. The late beat is queued as usual and, being discarded, only returns the ID. A beat that arrives in the cycle of its timeout wins and no timeout is reported. The beat queue must hold two entries per ID.
+*Read watchdog.* ``rtrk`` keeps a tick counter that fires every ``RD_WDOG / 4 + 1`` cycles (the integer quarter) and a 3-bit age per ID, cleared at the AR handshake and counted up at each tick until the beat arrives. An ID whose age reaches 5 has timed out. Its discard bit and its timed-out flag are set, its ordered flag stays set until the late beat (case G1 of the gather model), and a timeout entry (``rb_timeout``) is queued for ``wb`` when no beat is queued in that cycle, one per cycle. ``wb`` counts the timeout entry off like an error beat (cause 5 at ``rb_rd_elem``), reads no slot data and does not return the ID. The late beat is queued as usual and, being discarded, only returns the ID. A beat that arrives in the cycle of its timeout wins and no timeout is reported. The beat queue must hold two entries per ID.
 
 *Store arrays.* ``st`` encodes port B data into the data slots and port A data into the images as it captures them. The assembly decodes each slot read, counts corrected granules (``ce_sd_count``) and carries a bad-byte vector through its byte rotation and carry register beside the data. A line with a strobed bad byte is not sent and is reported on ``st``'s error report (cause 4, line). It still counts as assembled for the store, so the pass ends normally. ``st`` decodes image reads for the AGU, counts corrected granules (``ce_oi_count``) and returns the corrected word with ``img_rd_bad`` (one bit per granule) two cycles after the request, as before.
 
