@@ -20,12 +20,13 @@ all: lint elab test
 ci: lint elab test formal coverage
 
 # Verilator -Wall and slang on both shipped builds: simulation RAMs and
-# register-file macros
+# register-file macros; the C register header compiles on its own
 lint:
 	$(VERILATOR) --lint-only -Wall -f $(RTL_F) --top-module $(TOP)
 	$(SLANG) -q -f $(RTL_F) --top $(TOP)
 	$(VERILATOR) --lint-only -Wall -f $(SYN_F) $(MACRO_MODELS) --top-module $(TOP)
 	$(SLANG) -q -f $(SYN_F) $(MACRO_MODELS) --top $(TOP)
+	$(CC) -fsyntax-only -std=c11 -Wall -Wextra -pedantic -Werror sw/ojv_regs_check.c
 
 # Yosys elaboration: no latch, no combinational loop, no undriven or multiply driven net
 elab:

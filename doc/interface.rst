@@ -283,7 +283,7 @@ The APB slave (``s_apb_psel``, ``s_apb_penable``, ``s_apb_pwrite``, ``s_apb_padd
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - enables for the bits of ``IRQ_STATUS``
+     - [2:0] enables for the bits of ``IRQ_STATUS``
    * - 0x020
      - ``CE_RB``
      - RO, write clears
@@ -308,7 +308,7 @@ The APB slave (``s_apb_psel``, ``s_apb_penable``, ``s_apb_pwrite``, ``s_apb_padd
      - ``ELOG_CAUSE``
      - RO
      - 0
-     - [3:0] cause of the oldest entry, [13:8] AXI ID of its transfer (write-tracker entry or read ID), [16] the ID field is valid
+     - [3:0] cause of the oldest entry, [13:8] AXI ID of its transfer (write-tracker entry or read ID, 0 when [16] is clear), [16] the ID field is valid
    * - 0x038
      - ``ELOG_ADDR_LO``
      - RO
@@ -325,7 +325,14 @@ The APB slave (``s_apb_psel``, ``s_apb_penable``, ``s_apb_pwrite``, ``s_apb_padd
      - none
      - writing any value removes the oldest entry
 
-``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero. The error log is a four-entry FIFO, described under Errors below. A write of 1 to ``IRQ_STATUS`` [1] also clears the dropped count. A write to a counter register ``CE_*`` clears it, whatever the value written. The C header ``sw/ojv_regs.h`` gives the same map.
+``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero. The error log is a four-entry FIFO, described under Errors below. A write of 1 to ``IRQ_STATUS`` [1] also clears the dropped count. A write to a counter register ``CE_*`` clears it, whatever the value written. Writes to the read-only registers are ignored without ``pslverr``, and ``ELOG_POP`` reads 0. The C header ``sw/ojv_regs.h`` gives the same map.
+
+A read returns the register as it was in the cycle of the setup phase, and a write takes effect at the end of its access phase, so a read that follows a write sees it. An event of some cycle (an error report or a corrected-error count) is seen by a read whose setup phase is in a later cycle, and it raises ``irq`` in the next cycle. When a write and an event meet in one cycle, the event is never lost:
+
+- A write of 1 to an ``IRQ_STATUS`` bit and an event that sets the bit: the bit stays set.
+- A write of 1 to ``IRQ_STATUS`` [1] and drops in the same cycle: the dropped count restarts at the number of drops of that cycle.
+- A write to ``CE_*`` and a corrected-error count in the same cycle: the counter restarts at that cycle's count.
+- A write to ``ELOG_POP`` and reports in the same cycle: the oldest entry is removed first, so the reports can use its place. A pop of the empty log has no effect.
 
 Errors
 ------
@@ -362,7 +369,7 @@ An op with several errors reports the lowest element. A granule that no active e
 
 **Write errors.** A BRESP of SLVERR (cause 1) or DECERR (cause 2) is logged with the line's physical address and write-tracker entry. Memory may or may not hold the line's data.
 
-**The error log** is a FIFO of four entries with the oldest visible in ``ELOG_CAUSE``, ``ELOG_ADDR_LO`` and ``ELOG_ADDR_HI``; ``ELOG_POP`` removes it. Causes 1 to 5 set ``IRQ_STATUS`` [0], cause 7 sets ``IRQ_STATUS`` [2]. An error that finds the log full is dropped, counted in ``ELOG_STATUS`` [23:16] and sets ``IRQ_STATUS`` [1]. Errors of one cycle enter the log in this order: write tracker, store assembly, operand images, wb. Cause 6 (a fault reply to a perform-pass translation) is reserved and never logged, because a perform pass never translates: contiguous stores carry the frames of their check and list stores read theirs from the page list.
+**The error log** is a FIFO of four entries with the oldest visible in ``ELOG_CAUSE``, ``ELOG_ADDR_LO`` and ``ELOG_ADDR_HI``; ``ELOG_POP`` removes it. While the log is empty these registers read 0. Causes 1 to 5 set ``IRQ_STATUS`` [0], cause 7 sets ``IRQ_STATUS`` [2]. An error that finds the log full is dropped, counted in ``ELOG_STATUS`` [23:16] and sets ``IRQ_STATUS`` [1]. A dropped error sets no other status bit. Errors of one cycle enter the log in this order: write tracker, store assembly, operand images, wb. Up to four errors can arrive in one cycle, and those that find no free entry are the ones dropped (for example, with three entries in the log, a write-tracker and a wb error in one cycle log the write-tracker error and drop the wb error). Cause 6 (a fault reply to a perform-pass translation) is reserved and never logged, because a perform pass never translates: contiguous stores carry the frames of their check and list stores read theirs from the page list.
 
 Element semantics
 -----------------

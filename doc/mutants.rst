@@ -249,23 +249,9 @@ The table below gives the result of every row with all eight units listed. It co
      - ``unit:st``
      - killed
      - testbench compare
-   * - M28
-     - regs
-     - ``ojv_regs.v:190``
-     - control
-     - ``top:apb_regs 1``
-     - killed
-     - testbench compare (``ELOG_STATUS`` after a pop of the empty log)
-   * - M29
-     - regs
-     - ``ojv_regs.v:197``
-     - data
-     - ``top:bresp_error 1``
-     - killed
-     - assertion at ``ojv_regs_chk.sv:125``
    * - M30
      - regs
-     - ``ojv_regs.v:109``
+     - ``ojv_regs.v:164``
      - data
      - ``top:apb_regs 1``
      - killed
@@ -328,6 +314,8 @@ Survivors
 ``M22`` (``wb``, ``out_killed`` true on every kill) survived its first test. It drops the completion held in the writeback output register whenever any kill arrives, including the completion of an older op that the kill does not remove, and ``random_kills`` with seeds 1 to 3, ``kill_inflight``, ``kill_arready_low``, ``store_tag_reuse``, ``reset_traffic`` and ``random_quick`` 2 all passed with it. The new top-level test ``kill_meets_completion`` sweeps a kill of a younger load across the older load's completion for 200 rounds and kills it, so the row now names that test.
 
 ``M28`` (``regs``, a pop of the empty error log sets the overflow flag instead of clearing it) survived ``apb_regs``, which never popped an empty log. ``apb_regs`` now pops the empty log and clears the counters before it checks that every status register reads zero, and kills it.
+
+``M28`` and ``M29`` left the table when the register map was completed, because their lines are gone. A pop of the empty log no longer touches the overflow flag (the flag is now a copy of ``IRQ_STATUS`` [1]), and the status bits are set through a per-cycle set vector instead of ``irq_status_next``. Both were killed in the earlier runs. ``M30`` moved to line 164 and has not been run again.
 
 Run time
 --------

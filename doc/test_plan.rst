@@ -68,6 +68,12 @@ Tests
      - fence after traffic, and a page remapped after the fence
    * - ``bresp_error``, ``apb_regs``
      - BRESP errors in the error log with the interrupt; register reset values and access rules
+   * - ``reg_reset_values``
+     - every register of the map read once right after reset and compared with its documented reset value, with no ``pslverr``
+   * - ``elog_fill``
+     - eight BRESP errors from two stores fill the log twice over: four entries and two drops, a clear of the overflow bit (dropped count back to 0, ``irq`` follows the enables), a pop, one more entry and one more drop, then five pops that each name a failing line once with its cause, and a pop of the empty log that changes nothing
+   * - ``elog_write_id``
+     - as ``elog_fill``, and every entry must also carry its AXI write ID with ``ELOG_CAUSE`` [16] set; a known issue until the write tracker reports its entry
    * - ``random``, ``random_faults``, ``random_kills``, ``random_quick``
      - random mixes of every built kind with backpressure, random TLB latency and misses, faults, read errors and kills, ten seeds each
    * - ``reset_traffic``, ``reset_outputs``

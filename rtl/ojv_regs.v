@@ -1,9 +1,11 @@
-// APB registers, imprecise error log and interrupt
+// APB registers, error log, corrected-error counters and interrupt
 //
 // We decode the APB address in the setup phase and register the read data and
 // the error flag, so the access phase completes with no wait state and no
-// path from paddr to prdata. Imprecise write errors enter a four-entry log;
-// one that finds the log full is dropped and counted as an overflow.
+// path from paddr to prdata. Up to four error reports arrive per cycle; they
+// are appended to a four-entry log in source order (wtrk, asm, agu, wb), and
+// those that find no free entry are dropped and counted. The log shifts
+// towards entry 0 on a pop, so entry 0 is always the oldest.
 `include "ojv_defs.vh"
 
 module ojv_regs #(
@@ -62,10 +64,20 @@ module ojv_regs #(
 
   localparam LINE_OFF = $clog2(VLEN / 8);
   localparam LINE_W = PA_W - LINE_OFF;
-  localparam LOG_W = 4 + LINE_W;
+  localparam ID_W = 6;
+  localparam LOG_W = `OJV_LOG_W + LINE_W + 1 + ID_W;
   localparam LOG_DEPTH = 4;
-  localparam LOG_CNT_W = $clog2(LOG_DEPTH + 1);
+  localparam LOG_CNT_W = 3;
+  localparam [LOG_CNT_W-1:0] LOG_FULL = LOG_DEPTH;
+  localparam NUM_SRC = 4;
   localparam NUM_CE = 3;
+  localparam CE_W = 16;
+  localparam DROP_W = 8;
+
+  // Log entry fields
+  localparam ENT_CAUSE = LOG_W - 1;
+  localparam ENT_LINE = ID_W + 1;
+  localparam ENT_ID_VALID = ID_W;
 
   // Register map
   localparam [11:0] ADDR_ID = 12'h000;
@@ -93,8 +105,10 @@ module ojv_regs #(
   localparam CE_SD = 1;
   localparam CE_OI = 2;
 
+  localparam IRQ_W = 3;
   localparam IRQ_LOGGED = 0;
   localparam IRQ_OVERFLOW = 1;
+  localparam IRQ_LOAD_DBE = 2;
 
   reg     [         31:0] rdata_reg;
   reg     [         31:0] rdata_next;
@@ -104,71 +118,134 @@ module ojv_regs #(
   reg     [         15:0] rd_wdog_next;
   reg     [         15:0] wr_wdog_reg;
   reg     [         15:0] wr_wdog_next;
-  reg     [          1:0] irq_status_reg;
-  reg     [          1:0] irq_status_next;
-  reg     [          1:0] irq_enable_reg;
-  reg     [          1:0] irq_enable_next;
-  reg                     overflow_reg;
-  reg                     overflow_next;
-  reg     [         15:0] ce_reg          [0:NUM_CE-1];
-  reg     [         15:0] ce_next         [0:NUM_CE-1];
+  reg     [    IRQ_W-1:0] irq_status_reg;
+  reg     [    IRQ_W-1:0] irq_status_next;
+  reg     [    IRQ_W-1:0] irq_enable_reg;
+  reg     [    IRQ_W-1:0] irq_enable_next;
+  reg     [   DROP_W-1:0] drop_count_reg;
+  reg     [   DROP_W-1:0] drop_count_next;
+  reg     [     CE_W-1:0] ce_reg          [   0:NUM_CE-1];
+  reg     [     CE_W-1:0] ce_next         [   0:NUM_CE-1];
+  reg     [    LOG_W-1:0] log_reg         [0:LOG_DEPTH-1];
+  reg     [    LOG_W-1:0] log_next        [0:LOG_DEPTH-1];
+  reg     [LOG_CNT_W-1:0] log_count_reg;
+  reg     [LOG_CNT_W-1:0] log_count_next;
 
   wire                    setup;
   wire                    write;
-  wire                    log_ready;
-  wire                    log_drop;
-  wire                    log_valid;
   wire                    log_pop;
+  wire                    ce_clear        [   0:NUM_CE-1];
+  wire    [          3:0] ce_count        [   0:NUM_CE-1];
+  wire    [  NUM_SRC-1:0] src_valid;
+  wire    [    LOG_W-1:0] src_entry       [  0:NUM_SRC-1];
+  wire    [LOG_CNT_W-1:0] log_base;
+
+  reg     [LOG_CNT_W-1:0] src_slot        [  0:NUM_SRC-1];
+  reg     [  NUM_SRC-1:0] src_accept;
+  reg     [  NUM_SRC-1:0] src_drop;
+  reg     [LOG_CNT_W-1:0] append_count;
+  reg     [  LOG_CNT_W:0] log_fill;
+  reg     [LOG_CNT_W-1:0] drop_now;
+  reg     [    IRQ_W-1:0] irq_set;
+  reg     [       CE_W:0] ce_sum          [   0:NUM_CE-1];
+  reg     [     DROP_W:0] drop_sum;
+
+  wire                    log_valid;
   wire    [    LOG_W-1:0] log_head;
-  wire    [LOG_CNT_W-1:0] log_count;
-  wire    [          3:0] elog_cause;
+  wire    [         31:0] elog_status;
+  wire    [         31:0] elog_cause;
   wire    [     PA_W-1:0] elog_pa;
   wire    [         31:0] elog_addr_lo;
   wire    [         31:0] elog_addr_hi;
 
   integer                 i;
-
-  // Only the write tracker is logged until the other sources are appended
-  wire                    werr_valid;
-  wire    [          3:0] werr_cause;
-  wire    [   LINE_W-1:0] werr_line;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire                    pending_unused;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign werr_valid = wtrk_err_valid;
-  assign werr_cause = wtrk_err_cause;
-  assign werr_line = wtrk_err_line;
-  assign pending_unused = ^{wtrk_err_id_valid, wtrk_err_id, asm_err_valid, asm_err_cause, asm_err_line,
-                            asm_err_id_valid, asm_err_id, agu_err_valid, agu_err_cause, agu_err_line,
-                            agu_err_id_valid, agu_err_id, wb_err_valid, wb_err_cause, wb_err_line,
-                            wb_err_id_valid, wb_err_id, ce_rb_count, ce_sd_count, ce_oi_count};
+  integer                 s;
 
   assign setup = s_apb_psel && !s_apb_penable;
   assign write = s_apb_psel && s_apb_penable && s_apb_pwrite;
 
-  // Error log
-  ojv_fifo #(
-      .WIDTH(LOG_W),
-      .DEPTH(LOG_DEPTH)
-  ) u_log (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(werr_valid),
-      .s_ready(log_ready),
-      .s_data ({werr_cause, werr_line}),
-      .m_valid(log_valid),
-      .m_ready(log_pop),
-      .m_data (log_head),
-      .count  (log_count)
-  );
+  // Reports in log order
+  assign src_valid = {wb_err_valid, agu_err_valid, asm_err_valid, wtrk_err_valid};
+  assign src_entry[0] = {
+    wtrk_err_cause, wtrk_err_line, wtrk_err_id_valid, wtrk_err_id & {ID_W{wtrk_err_id_valid}}
+  };
+  assign src_entry[1] = {
+    asm_err_cause, asm_err_line, asm_err_id_valid, asm_err_id & {ID_W{asm_err_id_valid}}
+  };
+  assign src_entry[2] = {
+    agu_err_cause, agu_err_line, agu_err_id_valid, agu_err_id & {ID_W{agu_err_id_valid}}
+  };
+  assign src_entry[3] = {
+    wb_err_cause, wb_err_line, wb_err_id_valid, wb_err_id & {ID_W{wb_err_id_valid}}
+  };
 
-  assign log_drop = werr_valid && !log_ready;
-  assign log_pop = write && (s_apb_paddr == ADDR_ELOG_POP);
+  // A pop of this cycle frees its entry for this cycle's reports
+  assign log_valid = (log_count_reg != {LOG_CNT_W{1'b0}});
+  assign log_pop = write && (s_apb_paddr == ADDR_ELOG_POP) && log_valid;
+  assign log_base = log_count_reg - {{(LOG_CNT_W - 1) {1'b0}}, log_pop};
 
-  // The log's fields read as zero while it is empty
-  assign elog_cause = log_valid ? log_head[LOG_W-1-:4] : 4'd0;
-  assign elog_pa = log_valid ? {log_head[LINE_W-1:0], {LINE_OFF{1'b0}}} : {PA_W{1'b0}};
+  // Log slots of the reports
+  always @* begin
+    append_count = {LOG_CNT_W{1'b0}};
+    drop_now = {LOG_CNT_W{1'b0}};
+    irq_set = {IRQ_W{1'b0}};
+    for (s = 0; s < NUM_SRC; s = s + 1) begin
+      src_slot[s]   = log_base + append_count;
+      src_accept[s] = src_valid[s] && (src_slot[s] < LOG_FULL);
+      src_drop[s]   = src_valid[s] && !src_accept[s];
+      if (src_valid[s]) begin
+        append_count = append_count + 1'b1;
+      end
+      if (src_drop[s]) begin
+        drop_now = drop_now + 1'b1;
+        irq_set[IRQ_OVERFLOW] = 1'b1;
+      end
+      if (src_accept[s]) begin
+        case (src_entry[s][ENT_CAUSE-:`OJV_LOG_W])
+          `OJV_LOG_BRESP_SLVERR,
+          `OJV_LOG_BRESP_DECERR,
+          `OJV_LOG_WR_TIMEOUT,
+          `OJV_LOG_SLOT_DBE,
+          `OJV_LOG_IMG_DBE:
+          irq_set[IRQ_LOGGED] = 1'b1;
+          `OJV_LOG_LOAD_DBE: irq_set[IRQ_LOAD_DBE] = 1'b1;
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // Log shift and append
+  always @* begin
+    for (i = 0; i < LOG_DEPTH; i = i + 1) begin
+      log_next[i] = log_reg[i];
+      if (log_pop && i < LOG_DEPTH - 1) begin
+        log_next[i] = log_reg[i+1];
+      end
+      for (s = 0; s < NUM_SRC; s = s + 1) begin
+        if (src_accept[s] && src_slot[s] == i[LOG_CNT_W-1:0]) begin
+          log_next[i] = src_entry[s];
+        end
+      end
+    end
+    log_fill = {1'b0, log_base} + {1'b0, append_count};
+    log_count_next = (log_fill > {1'b0, LOG_FULL}) ? LOG_FULL : log_fill[LOG_CNT_W-1:0];
+  end
+
+  // Oldest entry, zero while the log is empty
+  assign log_head = log_valid ? log_reg[0] : {LOG_W{1'b0}};
+  assign elog_status = {
+    8'd0,
+    drop_count_reg,
+    7'd0,
+    irq_status_reg[IRQ_OVERFLOW],
+    {(8 - LOG_CNT_W) {1'b0}},
+    log_count_reg
+  };
+  assign elog_cause = {
+    15'd0, log_head[ENT_ID_VALID], 2'd0, log_head[ID_W-1:0], 4'd0, log_head[ENT_CAUSE-:4]
+  };
+  assign elog_pa = {log_head[ENT_LINE+:LINE_W], {LINE_OFF{1'b0}}};
   assign elog_addr_lo = elog_pa[31:0];
   assign elog_addr_hi = {{(64 - PA_W) {1'b0}}, elog_pa[PA_W-1:32]};
 
@@ -187,13 +264,13 @@ module ojv_regs #(
         ADDR_CONFIG:       rdata_next = {CONFIG_WIDS, CONFIG_RIDS, CONFIG_VLEN};
         ADDR_RD_WDOG:      rdata_next = {16'd0, rd_wdog_reg};
         ADDR_WR_WDOG:      rdata_next = {16'd0, wr_wdog_reg};
-        ADDR_IRQ_STATUS:   rdata_next = {30'd0, irq_status_reg};
-        ADDR_IRQ_ENABLE:   rdata_next = {30'd0, irq_enable_reg};
+        ADDR_IRQ_STATUS:   rdata_next = {{(32 - IRQ_W) {1'b0}}, irq_status_reg};
+        ADDR_IRQ_ENABLE:   rdata_next = {{(32 - IRQ_W) {1'b0}}, irq_enable_reg};
         ADDR_CE_RB:        rdata_next = {16'd0, ce_reg[CE_RB]};
         ADDR_CE_SD:        rdata_next = {16'd0, ce_reg[CE_SD]};
         ADDR_CE_OI:        rdata_next = {16'd0, ce_reg[CE_OI]};
-        ADDR_ELOG_STATUS:  rdata_next = {23'd0, overflow_reg, {(8 - LOG_CNT_W) {1'b0}}, log_count};
-        ADDR_ELOG_CAUSE:   rdata_next = {28'd0, elog_cause};
+        ADDR_ELOG_STATUS:  rdata_next = elog_status;
+        ADDR_ELOG_CAUSE:   rdata_next = elog_cause;
         ADDR_ELOG_ADDR_LO: rdata_next = elog_addr_lo;
         ADDR_ELOG_ADDR_HI: rdata_next = elog_addr_hi;
         ADDR_ELOG_POP:     rdata_next = 32'd0;
@@ -205,39 +282,50 @@ module ojv_regs #(
     end
   end
 
-  // Writable registers
+  // Corrected-error counters. A clear drops the old value but keeps the
+  // count of its own cycle, so no corrected error goes uncounted.
+  assign ce_count[CE_RB] = ce_rb_count;
+  assign ce_count[CE_SD] = ce_sd_count;
+  assign ce_count[CE_OI] = ce_oi_count;
+  assign ce_clear[CE_RB] = write && (s_apb_paddr == ADDR_CE_RB);
+  assign ce_clear[CE_SD] = write && (s_apb_paddr == ADDR_CE_SD);
+  assign ce_clear[CE_OI] = write && (s_apb_paddr == ADDR_CE_OI);
+
+  always @* begin
+    for (i = 0; i < NUM_CE; i = i + 1) begin
+      ce_sum[i] = (ce_clear[i] ? {(CE_W + 1) {1'b0}} : {1'b0, ce_reg[i]}) +
+          {{(CE_W - 3) {1'b0}}, ce_count[i]};
+      ce_next[i] = ce_sum[i][CE_W] ? {CE_W{1'b1}} : ce_sum[i][CE_W-1:0];
+    end
+  end
+
+  // Writable registers. A new event wins over a clear of its status bit in
+  // the same cycle, and the drops of a clearing cycle are counted afresh.
   always @* begin
     rd_wdog_next    = rd_wdog_reg;
     wr_wdog_next    = wr_wdog_reg;
     irq_enable_next = irq_enable_reg;
     irq_status_next = irq_status_reg;
-    overflow_next   = overflow_reg;
-    for (i = 0; i < NUM_CE; i = i + 1) begin
-      ce_next[i] = ce_reg[i];
-    end
+    drop_sum        = {1'b0, drop_count_reg};
 
     if (write) begin
       case (s_apb_paddr)
         ADDR_RD_WDOG:    rd_wdog_next = s_apb_pwdata[15:0];
         ADDR_WR_WDOG:    wr_wdog_next = s_apb_pwdata[15:0];
-        ADDR_IRQ_ENABLE: irq_enable_next = s_apb_pwdata[1:0];
-        ADDR_IRQ_STATUS: irq_status_next = irq_status_reg & ~s_apb_pwdata[1:0];
-        ADDR_CE_RB:      ce_next[CE_RB] = 16'd0;
-        ADDR_CE_SD:      ce_next[CE_SD] = 16'd0;
-        ADDR_CE_OI:      ce_next[CE_OI] = 16'd0;
-        ADDR_ELOG_POP:   if (!log_valid) overflow_next = 1'b0;
-        default:         ;
+        ADDR_IRQ_ENABLE: irq_enable_next = s_apb_pwdata[IRQ_W-1:0];
+        ADDR_IRQ_STATUS: begin
+          irq_status_next = irq_status_reg & ~s_apb_pwdata[IRQ_W-1:0];
+          if (s_apb_pwdata[IRQ_OVERFLOW]) begin
+            drop_sum = {(DROP_W + 1) {1'b0}};
+          end
+        end
+        default: ;
       endcase
     end
 
-    // A new event wins over a clear of its status bit in the same cycle
-    if (werr_valid && log_ready) begin
-      irq_status_next[IRQ_LOGGED] = 1'b1;
-    end
-    if (log_drop) begin
-      irq_status_next[IRQ_OVERFLOW] = 1'b1;
-      overflow_next = 1'b1;
-    end
+    irq_status_next = irq_status_next | irq_set;
+    drop_sum = drop_sum + {{(DROP_W + 1 - LOG_CNT_W) {1'b0}}, drop_now};
+    drop_count_next = drop_sum[DROP_W] ? {DROP_W{1'b1}} : drop_sum[DROP_W-1:0];
   end
 
   always @(posedge clk) begin
@@ -246,11 +334,12 @@ module ojv_regs #(
       slverr_reg     <= 1'b0;
       rd_wdog_reg    <= WDOG_RESET;
       wr_wdog_reg    <= WDOG_RESET;
-      irq_status_reg <= 2'd0;
-      irq_enable_reg <= 2'd0;
-      overflow_reg   <= 1'b0;
+      irq_status_reg <= {IRQ_W{1'b0}};
+      irq_enable_reg <= {IRQ_W{1'b0}};
+      drop_count_reg <= {DROP_W{1'b0}};
+      log_count_reg  <= {LOG_CNT_W{1'b0}};
       for (i = 0; i < NUM_CE; i = i + 1) begin
-        ce_reg[i] <= 16'd0;
+        ce_reg[i] <= {CE_W{1'b0}};
       end
     end else begin
       rdata_reg      <= rdata_next;
@@ -259,10 +348,18 @@ module ojv_regs #(
       wr_wdog_reg    <= wr_wdog_next;
       irq_status_reg <= irq_status_next;
       irq_enable_reg <= irq_enable_next;
-      overflow_reg   <= overflow_next;
+      drop_count_reg <= drop_count_next;
+      log_count_reg  <= log_count_next;
       for (i = 0; i < NUM_CE; i = i + 1) begin
         ce_reg[i] <= ce_next[i];
       end
+    end
+  end
+
+  // Log entries need no reset because the count marks the valid ones
+  always @(posedge clk) begin
+    for (i = 0; i < LOG_DEPTH; i = i + 1) begin
+      log_reg[i] <= log_next[i];
     end
   end
 

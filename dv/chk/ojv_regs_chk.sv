@@ -19,9 +19,30 @@ module ojv_regs_chk #(
     input wire        s_apb_pready,
     input wire        s_apb_pslverr,
 
-    input wire                             werr_valid,
-    input wire [                      3:0] werr_cause,
-    input wire [PA_W-$clog2(VLEN / 8)-1:0] werr_line,
+    input wire                             wtrk_err_valid,
+    input wire [                      3:0] wtrk_err_cause,
+    input wire [PA_W-$clog2(VLEN / 8)-1:0] wtrk_err_line,
+    input wire                             wtrk_err_id_valid,
+    input wire [                      5:0] wtrk_err_id,
+    input wire                             asm_err_valid,
+    input wire [                      3:0] asm_err_cause,
+    input wire [PA_W-$clog2(VLEN / 8)-1:0] asm_err_line,
+    input wire                             asm_err_id_valid,
+    input wire [                      5:0] asm_err_id,
+    input wire                             agu_err_valid,
+    input wire [                      3:0] agu_err_cause,
+    input wire [PA_W-$clog2(VLEN / 8)-1:0] agu_err_line,
+    input wire                             agu_err_id_valid,
+    input wire [                      5:0] agu_err_id,
+    input wire                             wb_err_valid,
+    input wire [                      3:0] wb_err_cause,
+    input wire [PA_W-$clog2(VLEN / 8)-1:0] wb_err_line,
+    input wire                             wb_err_id_valid,
+    input wire [                      5:0] wb_err_id,
+
+    input wire [3:0] ce_rb_count,
+    input wire [3:0] ce_sd_count,
+    input wire [3:0] ce_oi_count,
 
     input wire [15:0] rd_wdog_limit,
     input wire [15:0] wr_wdog_limit,
@@ -29,24 +50,60 @@ module ojv_regs_chk #(
 
     // Internal state
     input wire [2:0] log_count,
-    input wire       log_ready,
-    input wire       log_pop
+    input wire [2:0] irq_status,
+    input wire [2:0] irq_enable
 );
 
   localparam LINE_OFF = $clog2(VLEN / 8);
   localparam LOG_DEPTH = 4;
+  localparam LINE_W = PA_W - LINE_OFF;
+
+  // Reports in log order
+  wire [3:0] err_valid = {wb_err_valid, agu_err_valid, asm_err_valid, wtrk_err_valid};
+  wire [3:0] err_id_valid = {
+    wb_err_id_valid, agu_err_id_valid, asm_err_id_valid, wtrk_err_id_valid
+  };
+  wire [3:0] err_cause[4];
+  wire [LINE_W-1:0] err_line[4];
+  wire [5:0] err_id[4];
+
+  assign err_cause[0] = wtrk_err_cause;
+  assign err_cause[1] = asm_err_cause;
+  assign err_cause[2] = agu_err_cause;
+  assign err_cause[3] = wb_err_cause;
+  assign err_line[0] = wtrk_err_line;
+  assign err_line[1] = asm_err_line;
+  assign err_line[2] = agu_err_line;
+  assign err_line[3] = wb_err_line;
+  assign err_id[0] = wtrk_err_id;
+  assign err_id[1] = asm_err_id;
+  assign err_id[2] = agu_err_id;
+  assign err_id[3] = wb_err_id;
 
   wire setup = s_apb_psel && !s_apb_penable;
   wire access = s_apb_psel && s_apb_penable;
   wire write = access && s_apb_pwrite;
 
   // Reset and APB timing
+  a_reset_pready :
   assert property (@(posedge clk) !rst_n |-> !s_apb_pready);
+  a_no_wait :
   assert property (@(posedge clk) disable iff (!rst_n) access |-> s_apb_pready);
+  a_slverr_access :
   assert property (@(posedge clk) disable iff (!rst_n) s_apb_pslverr |-> access);
+  a_prdata_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && !$past(
+      setup
+  ) |-> $stable(
+      s_apb_prdata
+  ));
 
   // Master side of the protocol
+  a_access_after_setup :
   assert property (@(posedge clk) disable iff (!rst_n) access |-> $past(setup));
+  a_access_stable :
   assert property (@(posedge clk) disable iff (!rst_n) access |-> $stable(
       s_apb_paddr
   ) && $stable(
@@ -55,28 +112,29 @@ module ojv_regs_chk #(
       s_apb_pwdata
   ));
 
-  // Error log FIFO
+  // Log and interrupt invariants
+  a_log_count :
   assert property (@(posedge clk) disable iff (!rst_n) log_count <= LOG_DEPTH);
-  assert property (@(posedge clk) disable iff (!rst_n) log_ready == (log_count != LOG_DEPTH));
-  assert property (@(posedge clk) disable iff (!rst_n)
-      log_count == '0 && log_pop |=> log_count == {2'b00, $past(
-      werr_valid
-  )});
-  assert property (@(posedge clk) disable iff (!rst_n)
-      log_count == LOG_DEPTH && !log_pop |=> log_count == LOG_DEPTH);
+  a_irq :
+  assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status & irq_enable));
+  a_irq_reset :
+  assert property (@(posedge clk) !rst_n |-> !irq);
 
   // Reference model of the map
   typedef struct {
     logic [3:0]  cause;
     logic [47:0] pa;
+    logic        id_valid;
+    logic [5:0]  id;
   } log_ent_t;
 
   log_ent_t        log_q      [$];
   logic     [15:0] m_rd_wdog;
   logic     [15:0] m_wr_wdog;
-  logic     [ 1:0] m_status;
-  logic     [ 1:0] m_enable;
-  logic            m_overflow;
+  logic     [ 2:0] m_status;
+  logic     [ 2:0] m_enable;
+  int              m_dropped;
+  int              m_ce       [3];
   logic     [31:0] exp_rdata;
   logic            exp_slverr;
 
@@ -91,18 +149,20 @@ module ojv_regs_chk #(
 
   function automatic [31:0] model_read(input [11:0] addr);
     log_ent_t head;
-    head.cause = '0;
-    head.pa = '0;
+    head = '{cause: '0, pa: '0, id_valid: 1'b0, id: '0};
     if (log_q.size() > 0) head = log_q[0];
     case (addr)
       12'h000: return 32'h4F4A5601;
       12'h004: return (NUM_WIDS << 24) | (NUM_RIDS << 16) | VLEN;
       12'h008: return {16'd0, m_rd_wdog};
       12'h00C: return {16'd0, m_wr_wdog};
-      12'h010: return {30'd0, m_status};
-      12'h014: return {30'd0, m_enable};
-      12'h030: return {23'd0, m_overflow, 5'd0, 3'(log_q.size())};
-      12'h034: return {28'd0, head.cause};
+      12'h010: return {29'd0, m_status};
+      12'h014: return {29'd0, m_enable};
+      12'h020: return 32'(m_ce[0]);
+      12'h024: return 32'(m_ce[1]);
+      12'h028: return 32'(m_ce[2]);
+      12'h030: return {8'd0, 8'(m_dropped), 7'd0, m_status[1], 5'd0, 3'(log_q.size())};
+      12'h034: return {15'd0, head.id_valid, 2'd0, head.id, 4'd0, head.cause};
       12'h038: return head.pa[31:0];
       12'h03C: return {16'd0, head.pa[47:32]};
       default: return 32'd0;
@@ -112,17 +172,20 @@ module ojv_regs_chk #(
   always @(posedge clk) begin
     if (!rst_n) begin
       log_q.delete();
-      m_rd_wdog  <= 16'h1000;
-      m_wr_wdog  <= 16'h1000;
-      m_status   <= 2'd0;
-      m_enable   <= 2'd0;
-      m_overflow <= 1'b0;
+      m_rd_wdog <= 16'h1000;
+      m_wr_wdog <= 16'h1000;
+      m_status  <= 3'd0;
+      m_enable  <= 3'd0;
+      m_dropped <= 0;
+      m_ce      <= '{0, 0, 0};
     end else begin
       // Outputs against the model
       assert (rd_wdog_limit == m_rd_wdog && wr_wdog_limit == m_wr_wdog)
       else $error("regs: watchdog limit differs from the model");
       assert (irq == |(m_status & m_enable))
       else $error("regs: irq differs from the model");
+      assert (log_count == 3'(log_q.size()))
+      else $error("regs: log count %0d, model %0d", log_count, log_q.size());
       if (access) begin
         assert (s_apb_pslverr == exp_slverr)
         else $error("regs: pslverr at 0x%03x differs from the model", s_apb_paddr);
@@ -141,38 +204,52 @@ module ojv_regs_chk #(
         exp_slverr <= !listed(s_apb_paddr);
       end
 
-      // Model update: writes, then the log
-      if (write) begin
-        case (s_apb_paddr)
-          12'h008: m_rd_wdog <= s_apb_pwdata[15:0];
-          12'h00C: m_wr_wdog <= s_apb_pwdata[15:0];
-          12'h014: m_enable <= s_apb_pwdata[1:0];
-          default: ;
-        endcase
-      end
+      // Model update: writes, then this cycle's reports and counts
       begin
-        logic [1:0] status;
-        logic       overflow;
-        bit         full;
+        logic [2:0] status;
+        int dropped;
+        int ce[3];
+        int counts[3];
         status = m_status;
-        overflow = m_overflow;
-        full = (log_q.size() == LOG_DEPTH);
-        if (write && s_apb_paddr == 12'h010) status = status & ~s_apb_pwdata[1:0];
-        if (write && s_apb_paddr == 12'h040) begin
-          if (log_q.size() > 0) void'(log_q.pop_front());
-          else overflow = 1'b0;
+        dropped = m_dropped;
+        ce = m_ce;
+        counts = '{int'(ce_rb_count), int'(ce_sd_count), int'(ce_oi_count)};
+        if (write) begin
+          case (s_apb_paddr)
+            12'h008: m_rd_wdog <= s_apb_pwdata[15:0];
+            12'h00C: m_wr_wdog <= s_apb_pwdata[15:0];
+            12'h014: m_enable <= s_apb_pwdata[2:0];
+            12'h010: begin
+              status = status & ~s_apb_pwdata[2:0];
+              if (s_apb_pwdata[1]) dropped = 0;
+            end
+            12'h020: ce[0] = 0;
+            12'h024: ce[1] = 0;
+            12'h028: ce[2] = 0;
+            12'h040: if (log_q.size() > 0) void'(log_q.pop_front());
+            default: ;
+          endcase
         end
-        if (werr_valid) begin
-          if (full) begin
-            overflow  = 1'b1;
-            status[1] = 1'b1;
-          end else begin
-            log_q.push_back('{cause: werr_cause, pa: 48'({werr_line, {LINE_OFF{1'b0}}})});
-            status[0] = 1'b1;
+        for (int s = 0; s < 4; s++) begin
+          if (err_valid[s]) begin
+            if (log_q.size() == LOG_DEPTH) begin
+              if (dropped < 255) dropped++;
+              status[1] = 1'b1;
+            end else begin
+              log_q.push_back('{cause: err_cause[s], pa: 48'({err_line[s], {LINE_OFF{1'b0}}}),
+                              id_valid: err_id_valid[s], id: err_id_valid[s] ? err_id[s] : 6'd0});
+              if (err_cause[s] >= 1 && err_cause[s] <= 5) status[0] = 1'b1;
+              if (err_cause[s] == 7) status[2] = 1'b1;
+            end
           end
         end
-        m_status   <= status;
-        m_overflow <= overflow;
+        foreach (ce[k]) begin
+          ce[k] += counts[k];
+          if (ce[k] > 65535) ce[k] = 65535;
+        end
+        m_status  <= status;
+        m_dropped <= dropped;
+        m_ce      <= ce;
       end
     end
   end
@@ -185,23 +262,43 @@ bind ojv_regs ojv_regs_chk #(
     .NUM_WIDS(NUM_WIDS),
     .PA_W    (PA_W)
 ) u_ojv_regs_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .s_apb_psel   (s_apb_psel),
-    .s_apb_penable(s_apb_penable),
-    .s_apb_pwrite (s_apb_pwrite),
-    .s_apb_paddr  (s_apb_paddr),
-    .s_apb_pwdata (s_apb_pwdata),
-    .s_apb_prdata (s_apb_prdata),
-    .s_apb_pready (s_apb_pready),
-    .s_apb_pslverr(s_apb_pslverr),
-    .werr_valid   (wtrk_err_valid),
-    .werr_cause   (wtrk_err_cause),
-    .werr_line    (wtrk_err_line),
-    .rd_wdog_limit(rd_wdog_limit),
-    .wr_wdog_limit(wr_wdog_limit),
-    .irq          (irq),
-    .log_count    (log_count),
-    .log_ready    (log_ready),
-    .log_pop      (log_pop)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .s_apb_psel       (s_apb_psel),
+    .s_apb_penable    (s_apb_penable),
+    .s_apb_pwrite     (s_apb_pwrite),
+    .s_apb_paddr      (s_apb_paddr),
+    .s_apb_pwdata     (s_apb_pwdata),
+    .s_apb_prdata     (s_apb_prdata),
+    .s_apb_pready     (s_apb_pready),
+    .s_apb_pslverr    (s_apb_pslverr),
+    .wtrk_err_valid   (wtrk_err_valid),
+    .wtrk_err_cause   (wtrk_err_cause),
+    .wtrk_err_line    (wtrk_err_line),
+    .wtrk_err_id_valid(wtrk_err_id_valid),
+    .wtrk_err_id      (wtrk_err_id),
+    .asm_err_valid    (asm_err_valid),
+    .asm_err_cause    (asm_err_cause),
+    .asm_err_line     (asm_err_line),
+    .asm_err_id_valid (asm_err_id_valid),
+    .asm_err_id       (asm_err_id),
+    .agu_err_valid    (agu_err_valid),
+    .agu_err_cause    (agu_err_cause),
+    .agu_err_line     (agu_err_line),
+    .agu_err_id_valid (agu_err_id_valid),
+    .agu_err_id       (agu_err_id),
+    .wb_err_valid     (wb_err_valid),
+    .wb_err_cause     (wb_err_cause),
+    .wb_err_line      (wb_err_line),
+    .wb_err_id_valid  (wb_err_id_valid),
+    .wb_err_id        (wb_err_id),
+    .ce_rb_count      (ce_rb_count),
+    .ce_sd_count      (ce_sd_count),
+    .ce_oi_count      (ce_oi_count),
+    .rd_wdog_limit    (rd_wdog_limit),
+    .wr_wdog_limit    (wr_wdog_limit),
+    .irq              (irq),
+    .log_count        (log_count_reg),
+    .irq_status       (irq_status_reg),
+    .irq_enable       (irq_enable_reg)
 );

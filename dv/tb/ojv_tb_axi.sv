@@ -106,6 +106,9 @@ module ojv_tb_axi (
   event_t r_log[$];
   event_t aw_log[$];
 
+  // AW ID of the latest write to each line
+  bit [5:0] aw_id_of_line[longint unsigned];
+
   // Held request values while waiting for ready
   bit ar_waiting = 0, aw_waiting = 0, w_waiting = 0;
   logic [ 66:0] ar_held;
@@ -294,6 +297,7 @@ module ojv_tb_axi (
         aw.addr = awaddr;
         aw_queue.push_back(aw);
         if (log_events) aw_log.push_back('{line: awaddr >> 6, at: cycle});
+        aw_id_of_line[awaddr>>6] = awid;
         if (trace) info($sformatf("AW id %0d addr %h", awid, awaddr));
         if (aw_count == 0) first_aw = cycle;
         aw_count++;

@@ -610,6 +610,149 @@ task automatic test_apb_regs();
   if (irq) fail("irq high after reset");
 endtask
 
+// Every register right after reset, against the documented reset values
+task automatic test_reg_reset_values();
+  logic [11:0] addrs[14] = '{
+      12'h000, 12'h004, 12'h008, 12'h00C, 12'h010, 12'h014, 12'h020,
+      12'h024, 12'h028, 12'h030, 12'h034, 12'h038, 12'h03C, 12'h040
+  };
+  logic [31:0] values[14] = '{
+      32'h4F4A_5601, 32'h2040_0200, 32'h0000_1000, 32'h0000_1000, 32'h0, 32'h0, 32'h0,
+      32'h0, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0
+  };
+  string names[14] = '{
+      "ID", "CONFIG", "RD_WDOG", "WR_WDOG", "IRQ_STATUS", "IRQ_ENABLE", "CE_RB",
+      "CE_SD", "CE_OI", "ELOG_STATUS", "ELOG_CAUSE", "ELOG_ADDR_LO", "ELOG_ADDR_HI", "ELOG_POP"
+  };
+  logic [31:0] data;
+  bit slverr;
+  if (irq) fail("irq high after reset");
+  foreach (addrs[i]) begin
+    u_apb.read(addrs[i], data, slverr);
+    if (slverr) fail($sformatf("%s (%h): pslverr on a read after reset", names[i], addrs[i]));
+    if (data != values[i])
+      fail($sformatf("%s (%h) reads %h after reset, documented %h", names[i], addrs[i], data,
+                     values[i]));
+  end
+endtask
+
+// Error log through BRESP errors: fill, overflow, clear, refill, pop
+task automatic elog_check_status(logic [31:0] want, string when);
+  logic [31:0] data;
+  bit slverr;
+  u_apb.read(12'h030, data, slverr);
+  if (data != want) fail($sformatf("%s: ELOG_STATUS = %h, expected %h", when, data, want));
+endtask
+
+task automatic elog_check_irq(logic [31:0] want, string when);
+  logic [31:0] data;
+  bit slverr;
+  u_apb.read(12'h010, data, slverr);
+  if (data != want) fail($sformatf("%s: IRQ_STATUS = %h, expected %h", when, data, want));
+endtask
+
+// Read the oldest entry and pop it
+task automatic elog_pop_head(output longint unsigned pa, output logic [31:0] cause);
+  logic [31:0] lo, hi;
+  bit slverr;
+  u_apb.read(12'h034, cause, slverr);
+  u_apb.read(12'h038, lo, slverr);
+  u_apb.read(12'h03C, hi, slverr);
+  pa = {16'h0, hi[15:0], lo};
+  if (hi[31:16] != 0 || lo[5:0] != 0 || cause[31:17] != 0 || cause[15:14] != 0 || cause[7:4] != 0)
+    fail($sformatf("log entry with reserved bits set (cause %h, address %h %h)", cause, hi, lo));
+  u_apb.write(12'h040, 0, slverr);
+  if (slverr) fail("pslverr on ELOG_POP");
+endtask
+
+task automatic test_elog_fill(bit check_id);
+  logic [31:0] data, cause;
+  bit slverr;
+  longint unsigned pa, first, second;
+  longint unsigned err_lines[$];
+  longint unsigned base = region_addr(6 * PAGE);
+  longint unsigned base2 = region_addr(7 * PAGE);
+  map_region(REGION_VA, REGION_PAGES);
+  quick_models();
+  u_apb.write(12'h014, 32'h2, slverr);
+
+  // Six failing lines of eight: four logged, two dropped
+  void'(translate(base, 1, pa));
+  first = pa >> 6;
+  for (int k = 0; k < 8; k++) begin
+    if (k == 2 || k == 5) continue;
+    wr_err[first+k] = (k % 2) ? 2'd3 : 2'd2;
+    err_lines.push_back(first + k);
+  end
+  push(mk_op(1, UMOP_NORMAL, 64, 64, 64, 64, 0, 1, 0, 0, base, 8));
+  drain();
+  elog_check_status(32'h0002_0104, "six errors");
+  elog_check_irq(32'h3, "six errors");
+  if (!irq) fail("irq low with the overflow bit enabled and set");
+
+  // Clearing the overflow bit clears the dropped count and nothing else
+  u_apb.write(12'h010, 32'h2, slverr);
+  elog_check_status(32'h0000_0004, "overflow cleared");
+  elog_check_irq(32'h1, "overflow cleared");
+  @(posedge clk);
+  if (irq) fail("irq high with only the disabled bit set");
+
+  // Five pops; after the first, two more errors: one logged, one dropped
+  for (int p = 0; p < 5; p++) begin
+    bit found = 0;
+    if (p == 1) begin
+      elog_check_status(32'h0000_0003, "after one pop");
+      void'(translate(base2, 1, pa));
+      second = pa >> 6;
+      wr_err[second] = 2'd2;
+      wr_err[second+1] = 2'd3;
+      err_lines.push_back(second);
+      err_lines.push_back(second + 1);
+      push(mk_op(1, UMOP_NORMAL, 64, 64, 16, 16, 0, 1, 0, 0, base2, 8));
+      drain();
+      elog_check_status(32'h0001_0104, "two more errors");
+      elog_check_irq(32'h3, "two more errors");
+    end
+    elog_pop_head(pa, cause);
+    foreach (err_lines[i]) begin
+      if (err_lines[i] == pa >> 6) begin
+        int want = wr_err[pa>>6] == 2'd2 ? 1 : 2;
+        found = 1;
+        if (cause[3:0] != want)
+          fail($sformatf("pop %0d: cause %0d for the line at %h, expected %0d", p, cause[3:0], pa,
+                         want));
+        if (check_id && (!cause[16] || cause[13:8] != u_axi.aw_id_of_line[pa>>6]))
+          fail($sformatf("pop %0d: ID %0d valid %0d for the line at %h, expected write %0d", p,
+                         cause[13:8], cause[16], pa, u_axi.aw_id_of_line[pa>>6]));
+        err_lines.delete(i);
+        break;
+      end
+    end
+    if (!found) fail($sformatf("pop %0d: entry at %h is not a failing line not yet popped", p, pa));
+  end
+
+  // The dropped count and overflow stay until cleared
+  elog_check_status(32'h0001_0100, "log empty");
+  if (err_lines.size() != 3)
+    fail($sformatf("%0d failing lines left out of the log, expected 3", err_lines.size()));
+  u_apb.read(12'h034, data, slverr);
+  if (data != 0) fail($sformatf("ELOG_CAUSE = %h with the log empty", data));
+  u_apb.read(12'h038, data, slverr);
+  if (data != 0) fail($sformatf("ELOG_ADDR_LO = %h with the log empty", data));
+  u_apb.read(12'h03C, data, slverr);
+  if (data != 0) fail($sformatf("ELOG_ADDR_HI = %h with the log empty", data));
+
+  // A pop of the empty log changes nothing
+  u_apb.write(12'h040, 0, slverr);
+  elog_check_status(32'h0001_0100, "pop of the empty log");
+
+  u_apb.write(12'h010, 32'h7, slverr);
+  elog_check_status(32'h0000_0000, "all cleared");
+  elog_check_irq(32'h0, "all cleared");
+  @(posedge clk);
+  if (irq) fail("irq high after IRQ_STATUS was cleared");
+endtask
+
 // Random mixes
 task automatic test_random(int ops, bit faults, bit kill_mode, bit stress);
   longint unsigned alias_va = REGION_VA + longint'(REGION_PAGES * PAGE);
@@ -2422,6 +2565,9 @@ task automatic run_test(string name);
     "fence": which = 14;
     "bresp_error": which = 15;
     "apb_regs": which = 16;
+    "reg_reset_values": which = 80;
+    "elog_fill": {which, arg0} = {32'd81, 32'd0};
+    "elog_write_id": {which, arg0} = {32'd81, 32'd1};
     "read_timeout": which = 20;
     "store_nothing": which = 21;
     "kill_last_beat": which = 22;
@@ -2515,6 +2661,8 @@ task automatic run_test(string name);
     14: test_fence();
     15: test_bresp_error();
     16: test_apb_regs();
+    80: test_reg_reset_values();
+    81: test_elog_fill(arg0);
     17: test_random(arg0, arg1, arg2, arg3);
     18: test_reset_traffic();
     20: test_read_timeout();
