@@ -255,7 +255,7 @@ The table below gives the result of every row with all eight units listed. It co
      - data
      - ``top:apb_regs 1``
      - killed
-     - assertion at ``ojv_regs_chk.sv:46``
+     - assertion at ``ojv_regs_chk.sv:95``
    * - M31
      - wb
      - ``ojv_wb.v:346``
@@ -315,7 +315,7 @@ Survivors
 
 ``M28`` (``regs``, a pop of the empty error log sets the overflow flag instead of clearing it) survived ``apb_regs``, which never popped an empty log. ``apb_regs`` now pops the empty log and clears the counters before it checks that every status register reads zero, and kills it.
 
-``M28`` and ``M29`` left the table when the register map was completed, because their lines are gone. A pop of the empty log no longer touches the overflow flag (the flag is now a copy of ``IRQ_STATUS`` [1]), and the status bits are set through a per-cycle set vector instead of ``irq_status_next``. Both were killed in the earlier runs. ``M30`` moved to line 164 and has not been run again.
+``M28`` and ``M29`` left the table when the register map was completed, because their lines are gone. A pop of the empty log no longer touches the overflow flag (the flag is now a copy of ``IRQ_STATUS`` [1]), and the status bits are set through a per-cycle set vector instead of ``irq_status_next``. Both were killed in the earlier runs. ``M30`` moved to line 164. Run again alone after the move, it is killed by the read-data stability assertion at ``ojv_regs_chk.sv:95``.
 
 Run time
 --------
