@@ -53,7 +53,7 @@ runs, in order:
 
 | Target | What it does |
 | --- | --- |
-| `make lint` | Verilator -Wall and slang on the simulation build and on the synthesis build (register-file macros) |
+| `make lint` | Verilator -Wall and slang on the simulation build and on the synthesis build (register-file macros), and the compile-time checks of the C register header |
 | `make elab` | Yosys elaboration of the whole design: no latch, no combinational loop, no undriven or multiply driven net |
 | `make test` | the unit testbenches of agu (contiguous engine), agu_elem (element engine), rtrk, st and coal (coalescer and list fills), then every top-level test of `dv/tests/list.txt` against the reference model, with the performance tests, and one random test on the synthesis build (register-file macros) |
 | `make formal` | bounded SymbiYosys proofs of the read-ID lifecycle, kill drain and load completion at VLEN 128 with four read IDs |
