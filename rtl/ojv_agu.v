@@ -11,7 +11,8 @@
 `include "ojv_defs.vh"
 module ojv_agu #(
     parameter VLEN    = 512,
-    parameter NUM_OPS = 8
+    parameter NUM_OPS = 8,
+    parameter PA_W    = 48
 ) (
     input wire clk,
     input wire rst_n,
@@ -51,10 +52,23 @@ module ojv_agu #(
     output wire                   pa_st_rsp_valid,
 
     // st image read
-    output wire                       img_rd_valid,
-    output wire [$clog2(NUM_OPS)-1:0] img_rd_ent,
-    output wire [                3:0] img_rd_idx,
-    input  wire [           VLEN-1:0] img_rd_data,
+    output wire                        img_rd_valid,
+    output wire [ $clog2(NUM_OPS)-1:0] img_rd_ent,
+    output wire [                 3:0] img_rd_idx,
+    input  wire [            VLEN-1:0] img_rd_data,
+    input  wire [VLEN/`OJV_GRAN_W-1:0] img_rd_bad,
+
+    // Poisoned element of a check pass to ord
+    output wire                       poison_valid,
+    output wire [$clog2(NUM_OPS)-1:0] poison_ent,
+    output wire [    `OJV_ELEM_W-1:0] poison_elem,
+
+    // Error report of perform-pass image reads
+    output wire            agu_err_valid,
+    output wire [     3:0] agu_err_cause,
+    output wire [PA_W-7:0] agu_err_line,
+    output wire            agu_err_id_valid,
+    output wire [     5:0] agu_err_id,
 
     // Line stream to xlat
     output wire                       lq_valid,
@@ -211,6 +225,8 @@ module ojv_agu #(
   wire [      VLENB-1:0] r_fl_bmask;
   wire [       VLEN-1:0] r_fl_data;
   wire                   rest_busy;
+  wire                   c_img_err_valid;
+  wire                   e_img_err_valid;
 
   // Contention and pipeline state, read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -324,6 +340,8 @@ module ojv_agu #(
       .img_rd_ent     (c_img_rd_ent),
       .img_rd_idx     (c_img_rd_idx),
       .img_rd_data    (img_rd_data),
+      .img_rd_bad     (img_rd_bad),
+      .img_err_valid  (c_img_err_valid),
       .lq_valid       (c_lq_valid),
       .lq_ready       (c_lq_ready),
       .lq_kind        (c_lq_kind),
@@ -354,55 +372,61 @@ module ojv_agu #(
       .VLEN   (VLEN),
       .NUM_OPS(NUM_OPS)
   ) u_elem (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .pass_valid  (e_pass_valid),
-      .pass_take   (e_pass_take),
-      .pass_ent    (nxt_ent),
-      .pass_rec    (nxt_rec),
-      .pass_limit  (nxt_limit),
-      .kill_valid  (kill_valid),
-      .kill_ent    (kill_ent),
-      .kill_mask   (kill_mask),
-      .abort_valid (abort_valid),
-      .abort_tag   (abort_tag),
-      .pa_req_valid(e_pa_req_valid),
-      .pa_req_reg  (e_pa_req_reg),
-      .pa_req_grant(list_req_grant & ~rest_busy),
-      .pa_rsp_data (s_vrfa_data),
-      .img_rd_valid(e_img_rd_valid),
-      .img_rd_ent  (e_img_rd_ent),
-      .img_rd_idx  (e_img_rd_idx),
-      .img_rd_data (img_rd_data),
-      .lf_valid    (lf_valid),
-      .lf_ready    (lf_ready),
-      .lf_rec      (lf_rec),
-      .lf_mask     (lf_mask),
-      .lf_busy     (lf_busy),
-      .lf_fl_valid (lf_fl_valid),
-      .lf_fl_tag   (lf_fl_tag),
-      .ri_valid    (ri_valid),
-      .ri_tag      (ri_tag),
-      .ri_vd       (ri_vd),
-      .ri_vdold    (ri_vdold),
-      .ri_eew      (ri_eew),
-      .ri_demul    (ri_demul),
-      .ri_nregs    (ri_nregs),
-      .ps_valid    (ps_valid),
-      .ps_ready    (ps_ready),
-      .ps_ent      (ps_ent),
-      .ps_tag      (ps_tag),
-      .ps_kind     (ps_kind),
-      .ps_fof      (ps_fof),
-      .ps_ord      (ps_ord),
-      .ps_window   (ps_window),
-      .ps_reg      (ps_reg),
-      .ps_last     (ps_last),
-      .ps_pvalid   (ps_pvalid),
-      .ps_line     (ps_line),
-      .ps_piece    (ps_piece),
-      .busy        (elem_busy),
-      .walk_busy   (elem_walk_busy)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .pass_valid   (e_pass_valid),
+      .pass_take    (e_pass_take),
+      .pass_ent     (nxt_ent),
+      .pass_rec     (nxt_rec),
+      .pass_limit   (nxt_limit),
+      .pass_check   (nxt_pass == `OJV_PASS_CHECK),
+      .kill_valid   (kill_valid),
+      .kill_ent     (kill_ent),
+      .kill_mask    (kill_mask),
+      .abort_valid  (abort_valid),
+      .abort_tag    (abort_tag),
+      .pa_req_valid (e_pa_req_valid),
+      .pa_req_reg   (e_pa_req_reg),
+      .pa_req_grant (list_req_grant & ~rest_busy),
+      .pa_rsp_data  (s_vrfa_data),
+      .img_rd_valid (e_img_rd_valid),
+      .img_rd_ent   (e_img_rd_ent),
+      .img_rd_idx   (e_img_rd_idx),
+      .img_rd_data  (img_rd_data),
+      .img_rd_bad   (img_rd_bad),
+      .poison_valid (poison_valid),
+      .poison_ent   (poison_ent),
+      .poison_elem  (poison_elem),
+      .img_err_valid(e_img_err_valid),
+      .lf_valid     (lf_valid),
+      .lf_ready     (lf_ready),
+      .lf_rec       (lf_rec),
+      .lf_mask      (lf_mask),
+      .lf_busy      (lf_busy),
+      .lf_fl_valid  (lf_fl_valid),
+      .lf_fl_tag    (lf_fl_tag),
+      .ri_valid     (ri_valid),
+      .ri_tag       (ri_tag),
+      .ri_vd        (ri_vd),
+      .ri_vdold     (ri_vdold),
+      .ri_eew       (ri_eew),
+      .ri_demul     (ri_demul),
+      .ri_nregs     (ri_nregs),
+      .ps_valid     (ps_valid),
+      .ps_ready     (ps_ready),
+      .ps_ent       (ps_ent),
+      .ps_tag       (ps_tag),
+      .ps_kind      (ps_kind),
+      .ps_fof       (ps_fof),
+      .ps_ord       (ps_ord),
+      .ps_window    (ps_window),
+      .ps_reg       (ps_reg),
+      .ps_last      (ps_last),
+      .ps_pvalid    (ps_pvalid),
+      .ps_line      (ps_line),
+      .ps_piece     (ps_piece),
+      .busy         (elem_busy),
+      .walk_busy    (elem_walk_busy)
   );
 
   ojv_agu_coal #(
@@ -526,6 +550,13 @@ module ojv_agu #(
 
   assign pass_done_valid = c_pass_done_valid | (k_lq_valid & k_lq_ready & k_lq_last & ~k_killed);
   assign pass_done_ent = c_pass_done_valid ? c_pass_done_ent : k_lq_ent;
+
+  // Image errors: the engines never read images in the same cycle
+  assign agu_err_valid = c_img_err_valid | e_img_err_valid;
+  assign agu_err_cause = `OJV_LOG_IMG_DBE;
+  assign agu_err_line = {(PA_W - 6) {1'b0}};
+  assign agu_err_id_valid = 1'b0;
+  assign agu_err_id = 6'd0;
 
   // Fills: contiguous, list, then restore
   assign c_fl_ready = fl_ready;

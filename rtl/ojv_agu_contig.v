@@ -45,10 +45,12 @@ module ojv_agu_contig #(
     input  wire [       VLEN-1:0] pa_rsp_data,
 
     // Mask from st's image 0 (store perform passes)
-    output wire                       img_rd_valid,
-    output wire [$clog2(NUM_OPS)-1:0] img_rd_ent,
-    output wire [                3:0] img_rd_idx,
-    input  wire [           VLEN-1:0] img_rd_data,
+    output wire                        img_rd_valid,
+    output wire [ $clog2(NUM_OPS)-1:0] img_rd_ent,
+    output wire [                 3:0] img_rd_idx,
+    input  wire [            VLEN-1:0] img_rd_data,
+    input  wire [VLEN/`OJV_GRAN_W-1:0] img_rd_bad,
+    output wire                        img_err_valid,
 
     // Line stream
     output wire                       lq_valid,
@@ -98,6 +100,7 @@ module ojv_agu_contig #(
   localparam ID_W = 3;
   localparam SETUP_SLOTS = 3'd4;
   localparam OFFSET_W = 16;
+  localparam NGRAN = VLEN / `OJV_GRAN_W;
 
   // Op info carried from stage 2 to the walker
   localparam OI_ENT = 0;
@@ -157,6 +160,10 @@ module ojv_agu_contig #(
   reg  [      NREG-1:0] s6_fill_pend_next;
   reg  [      ID_W-1:0] id_reg;
   reg  [      ID_W-1:0] id_next;
+  reg  [           1:0] img_pipe_reg;
+  reg  [           1:0] img_pipe_next;
+  reg                   img_err_reg;
+  reg                   img_err_next;
 
   // Stage 1: op as named by ord
   reg  [ `OJV_OP_W-1:0] s1_rec_reg;
@@ -442,6 +449,14 @@ module ojv_agu_contig #(
     end
   end
 
+  // Mask bits from a bad image granule read as masked off
+  reg [VLEN-1:0] img_good;
+  always @* begin
+    for (i = 0; i < NGRAN; i = i + 1) begin
+      img_good[i*`OJV_GRAN_W+:`OJV_GRAN_W] = {`OJV_GRAN_W{~img_rd_bad[i]}};
+    end
+  end
+
   // Elastic setup stages collapse into any free slot downstream
   wire free3;
   wire free4;
@@ -461,6 +476,11 @@ module ojv_agu_contig #(
   // Next state
   always @* begin
     id_next = nxt_take ? id_reg + 1'b1 : id_reg;
+
+    // Every image read with a bad granule is reported, also for an op killed
+    // after its read
+    img_pipe_next = {img_pipe_reg[0], img_rd_valid};
+    img_err_next = img_pipe_reg[1] & (|img_rd_bad);
 
     s1_valid_next = nxt_take;
     s1_rec_next = nxt_take ? nxt_rec : s1_rec_reg;
@@ -510,7 +530,7 @@ module ojv_agu_contig #(
     s3_mask_next = s3_mask_reg;
     if (free3 && s2_valid_reg && !s2_vm_reg) begin
       if (s2_info_reg[OI_STORE]) begin
-        s3_mask_next = img_rd_data;
+        s3_mask_next = img_rd_data & img_good;
       end else if (pa_rsp_valid) begin
         s3_mask_next = pa_rsp_data;
       end
@@ -576,6 +596,8 @@ module ojv_agu_contig #(
       s5_fill_pend_reg <= {NREG{1'b0}};
       s6_fill_pend_reg <= {NREG{1'b0}};
       id_reg           <= {ID_W{1'b0}};
+      img_pipe_reg     <= 2'b00;
+      img_err_reg      <= 1'b0;
     end else begin
       s1_valid_reg     <= s1_valid_next;
       s2_valid_reg     <= s2_valid_next;
@@ -587,6 +609,8 @@ module ojv_agu_contig #(
       s5_fill_pend_reg <= s5_fill_pend_next;
       s6_fill_pend_reg <= s6_fill_pend_next;
       id_reg           <= id_next;
+      img_pipe_reg     <= img_pipe_next;
+      img_err_reg      <= img_err_next;
     end
   end
 
@@ -631,6 +655,8 @@ module ojv_agu_contig #(
     s6_lines_reg    <= s6_lines_next;
     s6_first_reg <= s6_first_next;
   end
+
+  assign img_err_valid = img_err_reg;
 
   // Walker
   ojv_agu_walk #(

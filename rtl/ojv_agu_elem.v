@@ -21,6 +21,7 @@ module ojv_agu_elem #(
     input  wire [$clog2(NUM_OPS)-1:0] pass_ent,
     input  wire [      `OJV_OP_W-1:0] pass_rec,
     input  wire [    `OJV_ELEM_W-1:0] pass_limit,
+    input  wire                       pass_check,
 
     // Kill and abort
     input wire                     kill_valid,
@@ -36,10 +37,17 @@ module ojv_agu_elem #(
     input  wire [       VLEN-1:0] pa_rsp_data,
 
     // Mask and index images of list stores in st
-    output wire                       img_rd_valid,
-    output wire [$clog2(NUM_OPS)-1:0] img_rd_ent,
-    output wire [                3:0] img_rd_idx,
-    input  wire [           VLEN-1:0] img_rd_data,
+    output wire                        img_rd_valid,
+    output wire [ $clog2(NUM_OPS)-1:0] img_rd_ent,
+    output wire [                 3:0] img_rd_idx,
+    input  wire [            VLEN-1:0] img_rd_data,
+    input  wire [VLEN/`OJV_GRAN_W-1:0] img_rd_bad,
+
+    // Poisoned element of a check pass, bad image read of a perform pass
+    output wire                       poison_valid,
+    output wire [$clog2(NUM_OPS)-1:0] poison_ent,
+    output wire [    `OJV_ELEM_W-1:0] poison_elem,
+    output wire                       img_err_valid,
 
     // Fill generator
     output wire                  lf_valid,
@@ -93,6 +101,8 @@ module ojv_agu_elem #(
   localparam SEG_W = ELEM_W + 1;
   localparam IR_W = 4;
   localparam SEEK_LAST = ELEM_W - 1;
+  localparam NGRAN = VLEN / `OJV_GRAN_W;
+  localparam GRAN_W = $clog2(NGRAN);
 
   // Grant pipe owners
   localparam OWN_WALK = 2'd0;
@@ -166,6 +176,12 @@ module ojv_agu_elem #(
   reg  [  NENT*VLEN-1:0] e_mask_next;
   reg  [  NENT*VLEN-1:0] e_idx_reg;
   reg  [  NENT*VLEN-1:0] e_idx_next;
+  reg  [       NENT-1:0] e_check_reg;
+  reg  [       NENT-1:0] e_check_next;
+  reg  [ NENT*NGRAN-1:0] e_mask_bad_reg;
+  reg  [ NENT*NGRAN-1:0] e_mask_bad_next;
+  reg  [ NENT*NGRAN-1:0] e_idx_bad_reg;
+  reg  [ NENT*NGRAN-1:0] e_idx_bad_next;
 
   reg  [       ID_W-1:0] id_reg;
   reg  [       ID_W-1:0] id_next;
@@ -191,6 +207,8 @@ module ojv_agu_elem #(
   reg  [            3:0] gp_ir_next;
   reg  [            1:0] gp_img_reg;
   reg  [            1:0] gp_img_next;
+  reg  [            1:0] gp_check_reg;
+  reg  [            1:0] gp_check_next;
 
   // Walker
   reg                    w_valid_reg;
@@ -258,6 +276,26 @@ module ojv_agu_elem #(
   reg  [  NBUF*VLEN-1:0] w_buf_reg;
   reg  [  NBUF*VLEN-1:0] w_buf_next;
 
+  // Bad granules of the images behind the mask and index buffers
+  reg                    w_check_reg;
+  reg                    w_check_next;
+  reg                    w_poison_done_reg;
+  reg                    w_poison_done_next;
+  reg  [      NGRAN-1:0] w_mask_bad_reg;
+  reg  [      NGRAN-1:0] w_mask_bad_next;
+  reg  [ NBUF*NGRAN-1:0] w_buf_bad_reg;
+  reg  [ NBUF*NGRAN-1:0] w_buf_bad_next;
+
+  // Poison and image error reports
+  reg                    poison_valid_reg;
+  reg                    poison_valid_next;
+  reg  [      ENT_W-1:0] poison_ent_reg;
+  reg  [      ENT_W-1:0] poison_ent_next;
+  reg  [     ELEM_W-1:0] poison_elem_reg;
+  reg  [     ELEM_W-1:0] poison_elem_next;
+  reg                    img_err_reg;
+  reg                    img_err_next;
+
   // Destination info register
   reg                    ri_valid_reg;
   reg                    ri_valid_next;
@@ -315,6 +353,7 @@ module ojv_agu_elem #(
   wire w_free;
   wire [VLEN-1:0] idx_win;
   wire [LANES-1:0] mask_win;
+  wire [NGRAN-1:0] idx_bad_win;
   wire adv;
 
   assign spc_log = (w_nf_reg == 3'd0) ? 2'd2 : (w_nf_reg == 3'd1) ? 2'd1 : 2'd0;
@@ -332,9 +371,11 @@ module ojv_agu_elem #(
   assign mask_shift = w_mask_reg >> w_seg_reg;
   assign idx_win = w_buf_reg[cur_ir[1:0]*VLEN+:VLEN] >> {cur_bytes[LOGB-1:0], 3'b000};
   assign mask_win = mask_shift[LANES-1:0];
+  assign idx_bad_win = w_buf_bad_reg[cur_ir[1:0]*NGRAN+:NGRAN];
 
   // Lane slots of the group
   reg [LANES-1:0] g_pv;
+  reg [LANES-1:0] g_poison;
   reg [LANES*ELEM_W-1:0] g_seg;
   reg [LANES*VA_W-1:0] g_x;
   reg [LANES*LOGB-1:0] g_foff;
@@ -347,6 +388,13 @@ module ojv_agu_elem #(
   reg [2:0] lane_fsh;
   reg [VA_W-1:0] lane_idx;
   reg [VA_W-1:0] lane_mult;
+  reg lane_live;
+  reg lane_active;
+  reg lane_mask_bad;
+  reg lane_idx_bad;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [LOGB-1:0] lane_idx_byte;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @* begin
     for (k = 0; k < LANES; k = k + 1) begin
@@ -379,13 +427,34 @@ module ojv_agu_elem #(
         2'd2: lane_mult = {w_stride_reg[VA_W-2:0], 1'b0};
         default: lane_mult = w_stride3_reg;
       endcase
-      g_pv[k] = ~w_abort_reg & (lane_field <= w_nf_reg) & (lane_seg >= {1'b0, w_vstart_reg}) &
-          (lane_seg < {1'b0, w_lim_reg}) & (w_vm_reg | mask_win[lane_off]);
+
+      // A mask bit or index from a bad image granule poisons the segment. A
+      // bad index counts only where the mask leaves the segment active.
+      lane_idx_byte = lane_seg[LOGB-1:0] << w_ieew_reg;
+      lane_live = ~w_abort_reg & (lane_field <= w_nf_reg) & (lane_seg >= {1'b0, w_vstart_reg}) &
+          (lane_seg < {1'b0, w_lim_reg});
+      lane_active = w_vm_reg | mask_win[lane_off];
+      lane_mask_bad = ~w_vm_reg & w_mask_bad_reg[lane_seg[GRAN_W+5:6]];
+      lane_idx_bad = w_indexed_reg & idx_bad_win[lane_idx_byte[LOGB-1:3]];
+      g_poison[k] = lane_live & (lane_mask_bad | (lane_idx_bad & lane_active));
+      g_pv[k] = lane_live & lane_active & ~g_poison[k];
       g_seg[k*ELEM_W+:ELEM_W] = lane_seg[ELEM_W-1:0];
       g_x[k*VA_W+:VA_W] = w_indexed_reg ? lane_idx : lane_mult;
       g_foff[k*LOGB+:LOGB] = {lane_field, 3'b000} >> (2'd3 - w_eew_reg);
       g_rel[k*3+:3] = lane_fsh + lane_bytes[LOGB+2:LOGB];
       g_rby[k*LOGB+:LOGB] = lane_bytes[LOGB-1:0];
+    end
+  end
+
+  // Lowest poisoned lane of the group
+  reg [ELEM_W-1:0] poison_lane_elem;
+
+  always @* begin
+    poison_lane_elem = g_seg[ELEM_W-1:0];
+    for (k = LANES - 1; k >= 0; k = k - 1) begin
+      if (g_poison[k]) begin
+        poison_lane_elem = g_seg[k*ELEM_W+:ELEM_W];
+      end
     end
   end
 
@@ -477,12 +546,14 @@ module ojv_agu_elem #(
   wire [ID_W-1:0] land_id;
   wire [1:0] land_buf;
   wire [VLEN-1:0] land_data;
+  wire [NGRAN-1:0] land_bad;
 
   assign land_valid = gp_valid_reg[1];
   assign land_own = gp_own_reg[3:2];
   assign land_id = gp_id_reg[2*ID_W-1:ID_W];
   assign land_buf = gp_ir_reg[3:2];
   assign land_data = gp_img_reg[1] ? img_rd_data : pa_rsp_data;
+  assign land_bad = gp_img_reg[1] ? img_rd_bad : {NGRAN{1'b0}};
 
   // Walker load values
   wire [1:0] load_spc_log;
@@ -520,6 +591,7 @@ module ojv_agu_elem #(
     // Grant pipe
     gp_valid_next = {gp_valid_reg[0], (pa_req_valid & pa_req_grant) | img_rd_valid};
     gp_img_next = {gp_img_reg[0], req_img};
+    gp_check_next = {gp_check_reg[0], w_req ? w_check_reg : e_check_reg[ask_ent]};
     gp_own_next = {gp_own_reg[1:0], w_req ? OWN_WALK : (ask_mask ? OWN_MASK : OWN_IDX)};
     gp_id_next = {gp_id_reg[ID_W-1:0], w_req ? w_id_reg : e_id_reg[ask_ent*ID_W+:ID_W]};
     gp_ir_next = {gp_ir_reg[1:0], w_req_ir_reg[1:0]};
@@ -535,6 +607,9 @@ module ojv_agu_elem #(
     e_stride3_next = e_stride3_reg;
     e_mask_next = e_mask_reg;
     e_idx_next = e_idx_reg;
+    e_check_next = e_check_reg;
+    e_mask_bad_next = e_mask_bad_reg;
+    e_idx_bad_next = e_idx_bad_reg;
     if (lf_fire) begin
       e_lf_done_next[0] = 1'b1;
     end
@@ -553,9 +628,11 @@ module ojv_agu_elem #(
         if (land_own == OWN_MASK) begin
           e_mask_have_next[i] = 1'b1;
           e_mask_next[i*VLEN+:VLEN] = land_data;
+          e_mask_bad_next[i*NGRAN+:NGRAN] = land_bad;
         end else begin
           e_idx_have_next[i] = 1'b1;
           e_idx_next[i*VLEN+:VLEN] = land_data;
+          e_idx_bad_next[i*NGRAN+:NGRAN] = land_bad;
         end
       end
       if (prep_valid_reg && (e_id_reg[i*ID_W+:ID_W] == prep_id_reg)) begin
@@ -589,6 +666,9 @@ module ojv_agu_elem #(
         e_stride3_next[n*VA_W+:VA_W] = e_stride3_next[i*VA_W+:VA_W];
         e_mask_next[n*VLEN+:VLEN] = e_mask_next[i*VLEN+:VLEN];
         e_idx_next[n*VLEN+:VLEN] = e_idx_next[i*VLEN+:VLEN];
+        e_check_next[n] = e_check_reg[i];
+        e_mask_bad_next[n*NGRAN+:NGRAN] = e_mask_bad_next[i*NGRAN+:NGRAN];
+        e_idx_bad_next[n*NGRAN+:NGRAN] = e_idx_bad_next[i*NGRAN+:NGRAN];
         n = n + 1;
       end
     end
@@ -606,6 +686,7 @@ module ojv_agu_elem #(
       e_lim_next[n*ELEM_W+:ELEM_W] = (pass_rec[`OJV_OP_STORE] &&
           (pass_limit < pass_rec[`OJV_OP_EVL])) ? pass_limit : pass_rec[`OJV_OP_EVL];
       e_stride_next[n*VA_W+:VA_W] = take_stride;
+      e_check_next[n] = pass_check;
     end
 
     // Walker
@@ -641,6 +722,10 @@ module ojv_agu_elem #(
     w_last_ir_next = w_last_ir_reg;
     w_mask_next = w_mask_reg;
     w_buf_next = w_buf_reg;
+    w_check_next = w_check_reg;
+    w_poison_done_next = w_poison_done_reg;
+    w_mask_bad_next = w_mask_bad_reg;
+    w_buf_bad_next = w_buf_bad_reg;
 
     // Start segment of a strided pass that resumes: vstart x stride, one bit per cycle
     seek_add = w_seg_reg[w_seek_bit_reg] ? (w_stride_reg << w_seek_bit_reg) : {VA_W{1'b0}};
@@ -668,7 +753,20 @@ module ojv_agu_elem #(
     if (land_valid && (land_own == OWN_WALK) && w_valid_reg && (land_id == w_id_reg)) begin
       w_have_next[land_buf] = 1'b1;
       w_buf_next[land_buf*VLEN+:VLEN] = land_data;
+      w_buf_bad_next[land_buf*NGRAN+:NGRAN] = land_bad;
     end
+
+    // Lowest poisoned segment of a check pass, once per pass
+    poison_valid_next = w_fire & w_check_reg & ~w_poison_done_reg & (|g_poison);
+    poison_ent_next   = w_ent_reg;
+    poison_elem_next  = poison_lane_elem;
+    if (poison_valid_next) begin
+      w_poison_done_next = 1'b1;
+    end
+
+    // Only the image reads of a perform pass are reported; a check pass
+    // traps on the poisoned element instead
+    img_err_next = land_valid & gp_img_reg[1] & ~gp_check_reg[1] & (|img_rd_bad);
 
     if (w_load) begin
       w_valid_next = 1'b1;
@@ -704,6 +802,10 @@ module ojv_agu_elem #(
       w_mask_next = e_mask_reg[VLEN-1:0];
       w_have_next = {{(NBUF - 1) {1'b0}}, 1'b1} << load_first_ir[1:0];
       w_buf_next[load_first_ir[1:0]*VLEN+:VLEN] = e_idx_reg[VLEN-1:0];
+      w_check_next = e_check_reg[0];
+      w_poison_done_next = 1'b0;
+      w_mask_bad_next = e_mask_bad_reg[NGRAN-1:0];
+      w_buf_bad_next[load_first_ir[1:0]*NGRAN+:NGRAN] = e_idx_bad_reg[NGRAN-1:0];
     end
 
     // Destination info of an indexed load as it starts walking
@@ -714,63 +816,71 @@ module ojv_agu_elem #(
   // Control registers
   always @(posedge clk) begin
     if (!rst_n) begin
-      e_valid_reg     <= {NENT{1'b0}};
-      e_prep_reg      <= {NENT{1'b0}};
-      e_mask_req_reg  <= {NENT{1'b0}};
-      e_mask_have_reg <= {NENT{1'b0}};
-      e_idx_req_reg   <= {NENT{1'b0}};
-      e_idx_have_reg  <= {NENT{1'b0}};
-      e_lf_done_reg   <= {NENT{1'b0}};
-      e_id_reg        <= {NENT * ID_W{1'b0}};
-      id_reg          <= {ID_W{1'b0}};
-      lf_id_reg       <= {ID_W{1'b0}};
-      prep_valid_reg  <= 1'b0;
-      prep_id_reg     <= {ID_W{1'b0}};
-      gp_valid_reg    <= 2'b00;
-      gp_own_reg      <= 4'd0;
-      gp_id_reg       <= {2 * ID_W{1'b0}};
-      gp_ir_reg       <= 4'd0;
-      gp_img_reg      <= 2'b00;
-      w_valid_reg     <= 1'b0;
-      w_seek_reg      <= 1'b0;
-      w_abort_reg     <= 1'b0;
-      w_have_reg      <= {NBUF{1'b0}};
-      w_id_reg        <= {ID_W{1'b0}};
-      w_seg_reg       <= {SEG_W{1'b0}};
-      w_half_reg      <= 1'b0;
-      w_seek_bit_reg  <= 4'd0;
-      w_req_ir_reg    <= {IR_W{1'b0}};
-      w_last_ir_reg   <= {IR_W{1'b0}};
-      ri_valid_reg    <= 1'b0;
+      e_valid_reg       <= {NENT{1'b0}};
+      e_prep_reg        <= {NENT{1'b0}};
+      e_mask_req_reg    <= {NENT{1'b0}};
+      e_mask_have_reg   <= {NENT{1'b0}};
+      e_idx_req_reg     <= {NENT{1'b0}};
+      e_idx_have_reg    <= {NENT{1'b0}};
+      e_lf_done_reg     <= {NENT{1'b0}};
+      e_id_reg          <= {NENT * ID_W{1'b0}};
+      id_reg            <= {ID_W{1'b0}};
+      lf_id_reg         <= {ID_W{1'b0}};
+      prep_valid_reg    <= 1'b0;
+      prep_id_reg       <= {ID_W{1'b0}};
+      gp_valid_reg      <= 2'b00;
+      gp_own_reg        <= 4'd0;
+      gp_id_reg         <= {2 * ID_W{1'b0}};
+      gp_ir_reg         <= 4'd0;
+      gp_img_reg        <= 2'b00;
+      gp_check_reg      <= 2'b00;
+      w_valid_reg       <= 1'b0;
+      w_seek_reg        <= 1'b0;
+      w_abort_reg       <= 1'b0;
+      w_have_reg        <= {NBUF{1'b0}};
+      w_id_reg          <= {ID_W{1'b0}};
+      w_seg_reg         <= {SEG_W{1'b0}};
+      w_half_reg        <= 1'b0;
+      w_seek_bit_reg    <= 4'd0;
+      w_req_ir_reg      <= {IR_W{1'b0}};
+      w_last_ir_reg     <= {IR_W{1'b0}};
+      ri_valid_reg      <= 1'b0;
+      w_poison_done_reg <= 1'b0;
+      poison_valid_reg  <= 1'b0;
+      img_err_reg       <= 1'b0;
     end else begin
-      e_valid_reg     <= e_valid_next;
-      e_prep_reg      <= e_prep_next;
-      e_mask_req_reg  <= e_mask_req_next;
-      e_mask_have_reg <= e_mask_have_next;
-      e_idx_req_reg   <= e_idx_req_next;
-      e_idx_have_reg  <= e_idx_have_next;
-      e_lf_done_reg   <= e_lf_done_next;
-      e_id_reg        <= e_id_next;
-      id_reg          <= id_next;
-      lf_id_reg       <= lf_id_next;
-      prep_valid_reg  <= prep_valid_next;
-      prep_id_reg     <= prep_id_next;
-      gp_valid_reg    <= gp_valid_next;
-      gp_own_reg      <= gp_own_next;
-      gp_id_reg       <= gp_id_next;
-      gp_ir_reg       <= gp_ir_next;
-      gp_img_reg      <= gp_img_next;
-      w_valid_reg     <= w_valid_next;
-      w_seek_reg      <= w_seek_next;
-      w_abort_reg     <= w_abort_next;
-      w_have_reg      <= w_have_next;
-      w_id_reg        <= w_id_next;
-      w_seg_reg       <= w_seg_next;
-      w_half_reg      <= w_half_next;
-      w_seek_bit_reg  <= w_seek_bit_next;
-      w_req_ir_reg    <= w_req_ir_next;
-      w_last_ir_reg   <= w_last_ir_next;
-      ri_valid_reg    <= ri_valid_next;
+      e_valid_reg       <= e_valid_next;
+      e_prep_reg        <= e_prep_next;
+      e_mask_req_reg    <= e_mask_req_next;
+      e_mask_have_reg   <= e_mask_have_next;
+      e_idx_req_reg     <= e_idx_req_next;
+      e_idx_have_reg    <= e_idx_have_next;
+      e_lf_done_reg     <= e_lf_done_next;
+      e_id_reg          <= e_id_next;
+      id_reg            <= id_next;
+      lf_id_reg         <= lf_id_next;
+      prep_valid_reg    <= prep_valid_next;
+      prep_id_reg       <= prep_id_next;
+      gp_valid_reg      <= gp_valid_next;
+      gp_own_reg        <= gp_own_next;
+      gp_id_reg         <= gp_id_next;
+      gp_ir_reg         <= gp_ir_next;
+      gp_img_reg        <= gp_img_next;
+      gp_check_reg      <= gp_check_next;
+      w_valid_reg       <= w_valid_next;
+      w_seek_reg        <= w_seek_next;
+      w_abort_reg       <= w_abort_next;
+      w_have_reg        <= w_have_next;
+      w_id_reg          <= w_id_next;
+      w_seg_reg         <= w_seg_next;
+      w_half_reg        <= w_half_next;
+      w_seek_bit_reg    <= w_seek_bit_next;
+      w_req_ir_reg      <= w_req_ir_next;
+      w_last_ir_reg     <= w_last_ir_next;
+      ri_valid_reg      <= ri_valid_next;
+      w_poison_done_reg <= w_poison_done_next;
+      poison_valid_reg  <= poison_valid_next;
+      img_err_reg       <= img_err_next;
     end
   end
 
@@ -783,6 +893,9 @@ module ojv_agu_elem #(
     e_stride3_reg   <= e_stride3_next;
     e_mask_reg      <= e_mask_next;
     e_idx_reg       <= e_idx_next;
+    e_check_reg     <= e_check_next;
+    e_mask_bad_reg  <= e_mask_bad_next;
+    e_idx_bad_reg   <= e_idx_bad_next;
     prep_stride_reg <= prep_stride_next;
     w_ent_reg       <= w_ent_next;
     w_tag_reg       <= w_tag_next;
@@ -806,6 +919,11 @@ module ojv_agu_elem #(
     w_run_reg       <= w_run_next;
     w_mask_reg      <= w_mask_next;
     w_buf_reg       <= w_buf_next;
+    w_check_reg     <= w_check_next;
+    w_mask_bad_reg  <= w_mask_bad_next;
+    w_buf_bad_reg   <= w_buf_bad_next;
+    poison_ent_reg  <= poison_ent_next;
+    poison_elem_reg <= poison_elem_next;
     ri_rec_reg      <= ri_rec_next;
   end
 
@@ -872,6 +990,12 @@ module ojv_agu_elem #(
   );
 
   assign busy = (|e_valid_reg) | w_valid_reg | pipe_busy | ri_valid_reg;
+
+  // Reports; a check pass of a killed store reports nothing
+  assign poison_valid = poison_valid_reg & ~(kill_valid & kill_ent[poison_ent_reg]);
+  assign poison_ent = poison_ent_reg;
+  assign poison_elem = poison_elem_reg;
+  assign img_err_valid = img_err_reg;
   assign walk_busy = w_valid_reg;
 
 endmodule

@@ -238,6 +238,12 @@ module ojv_lsu #(
   wire [          ENT_W-1:0] img_rd_ent;
   wire [      IMG_IDX_W-1:0] img_rd_idx;
   wire [           VLEN-1:0] img_rd_data;
+  wire [        VLEN/64-1:0] img_rd_bad;
+
+  // agu to ord: poisoned element of a check pass
+  wire                       poison_valid;
+  wire [          ENT_W-1:0] poison_ent;
+  wire [    `OJV_ELEM_W-1:0] poison_elem;
 
   // agu to xlat: line stream
   wire                       lq_valid;
@@ -351,15 +357,26 @@ module ojv_lsu #(
   wire [         LINE_W-1:0] werr_line;
   wire [               15:0] rd_wdog_limit;
   wire [               15:0] wr_wdog_limit;
+  // Image error report, not yet read by regs
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                       agu_err_valid;
+  wire [                3:0] agu_err_cause;
+  wire [         LINE_W-1:0] agu_err_line;
+  wire                       agu_err_id_valid;
+  wire [                5:0] agu_err_id;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Not yet driven
+  assign img_rd_bad = {(VLEN / 64) {1'b0}};
 
   // Idle and fence
-  wire                       disp_idle;
-  wire                       ord_idle;
-  wire                       xlat_idle;
-  wire                       rtrk_idle;
-  wire                       wb_idle;
-  wire                       st_idle;
-  wire                       fence_fire;
+  wire disp_idle;
+  wire ord_idle;
+  wire xlat_idle;
+  wire rtrk_idle;
+  wire wb_idle;
+  wire st_idle;
+  wire fence_fire;
 
   assign s_fence_ready = rst_n & disp_idle & ord_idle & xlat_idle & rtrk_idle & wb_idle & st_idle;
   assign fence_fire    = s_fence_valid & s_fence_ready;
@@ -473,6 +490,9 @@ module ojv_lsu #(
       .pchk_fault     (pchk_fault),
       .pchk_elem      (pchk_elem),
       .pchk_cause     (pchk_cause),
+      .poison_valid   (poison_valid),
+      .poison_ent     (poison_ent),
+      .poison_elem    (poison_elem),
       .cpl_valid      (ocpl_valid),
       .cpl_ready      (ocpl_ready),
       .cpl_tag        (ocpl_tag),
@@ -484,83 +504,93 @@ module ojv_lsu #(
 
   ojv_agu #(
       .VLEN   (VLEN),
-      .NUM_OPS(NUM_OPS)
+      .NUM_OPS(NUM_OPS),
+      .PA_W   (PA_W)
   ) u_agu (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .nxt_valid      (nxt_valid),
-      .nxt_take       (nxt_take),
-      .nxt_ent        (nxt_ent),
-      .nxt_pass       (nxt_pass),
-      .nxt_rec        (nxt_rec),
-      .nxt_ppn0       (nxt_ppn0),
-      .nxt_ppn1       (nxt_ppn1),
-      .nxt_pre0       (nxt_pre0),
-      .nxt_pre1       (nxt_pre1),
-      .nxt_status0    (nxt_status0),
-      .nxt_status1    (nxt_status1),
-      .nxt_limit      (nxt_limit),
-      .pass_done_valid(pass_done_valid),
-      .pass_done_ent  (pass_done_ent),
-      .kill_valid     (kill_valid),
-      .kill_ent       (kill_ent),
-      .kill_mask      (kill_mask),
-      .abort_valid    (abort_valid),
-      .abort_tag      (abort_tag),
-      .m_vrfa_valid   (m_vrfa_valid),
-      .m_vrfa_reg     (m_vrfa_reg),
-      .s_vrfa_data    (s_vrfa_data),
-      .pa_st_req_valid(pa_st_req_valid),
-      .pa_st_req_ready(pa_st_req_ready),
-      .pa_st_req_reg  (pa_st_req_reg),
-      .pa_st_rsp_valid(pa_st_rsp_valid),
-      .img_rd_valid   (img_rd_valid),
-      .img_rd_ent     (img_rd_ent),
-      .img_rd_idx     (img_rd_idx),
-      .img_rd_data    (img_rd_data),
-      .lq_valid       (lq_valid),
-      .lq_ready       (lq_ready),
-      .lq_kind        (lq_kind),
-      .lq_last        (lq_last),
-      .lq_ent         (lq_ent),
-      .lq_tag         (lq_tag),
-      .lq_fof         (lq_fof),
-      .lq_va          (lq_va),
-      .lq_pre         (lq_pre),
-      .lq_ppn         (lq_ppn),
-      .lq_status      (lq_status),
-      .lq_bmask       (lq_bmask),
-      .lq_elem        (lq_elem),
-      .lq_reg         (lq_reg),
-      .lq_rel         (lq_rel),
-      .lq_rot         (lq_rot),
-      .lq_list        (lq_list),
-      .lq_ord         (lq_ord),
-      .lq_pieces      (lq_pieces),
-      .lq_check       (lq_check),
-      .fl_valid       (fl_valid),
-      .fl_ready       (fl_ready),
-      .fl_tag         (fl_tag),
-      .fl_reg         (fl_reg),
-      .fl_bmask       (fl_bmask),
-      .fl_restore     (fl_restore),
-      .fl_data        (fl_data),
-      .ri_valid       (ri_valid),
-      .ri_tag         (ri_tag),
-      .ri_vd          (ri_vd),
-      .ri_vdold       (ri_vdold),
-      .ri_eew         (ri_eew),
-      .ri_demul       (ri_demul),
-      .ri_nregs       (ri_nregs),
-      .rs_req_valid   (rs_req_valid),
-      .rs_req_ready   (rs_req_ready),
-      .rs_req_tag     (rs_req_tag),
-      .rs_req_elem    (rs_req_elem),
-      .rs_req_vd      (rs_req_vd),
-      .rs_req_vdold   (rs_req_vdold),
-      .rs_req_eew     (rs_req_eew),
-      .rs_req_demul   (rs_req_demul),
-      .rs_req_nregs   (rs_req_nregs)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .nxt_valid       (nxt_valid),
+      .nxt_take        (nxt_take),
+      .nxt_ent         (nxt_ent),
+      .nxt_pass        (nxt_pass),
+      .nxt_rec         (nxt_rec),
+      .nxt_ppn0        (nxt_ppn0),
+      .nxt_ppn1        (nxt_ppn1),
+      .nxt_pre0        (nxt_pre0),
+      .nxt_pre1        (nxt_pre1),
+      .nxt_status0     (nxt_status0),
+      .nxt_status1     (nxt_status1),
+      .nxt_limit       (nxt_limit),
+      .pass_done_valid (pass_done_valid),
+      .pass_done_ent   (pass_done_ent),
+      .kill_valid      (kill_valid),
+      .kill_ent        (kill_ent),
+      .kill_mask       (kill_mask),
+      .abort_valid     (abort_valid),
+      .abort_tag       (abort_tag),
+      .m_vrfa_valid    (m_vrfa_valid),
+      .m_vrfa_reg      (m_vrfa_reg),
+      .s_vrfa_data     (s_vrfa_data),
+      .pa_st_req_valid (pa_st_req_valid),
+      .pa_st_req_ready (pa_st_req_ready),
+      .pa_st_req_reg   (pa_st_req_reg),
+      .pa_st_rsp_valid (pa_st_rsp_valid),
+      .img_rd_valid    (img_rd_valid),
+      .img_rd_ent      (img_rd_ent),
+      .img_rd_idx      (img_rd_idx),
+      .img_rd_data     (img_rd_data),
+      .img_rd_bad      (img_rd_bad),
+      .poison_valid    (poison_valid),
+      .poison_ent      (poison_ent),
+      .poison_elem     (poison_elem),
+      .agu_err_valid   (agu_err_valid),
+      .agu_err_cause   (agu_err_cause),
+      .agu_err_line    (agu_err_line),
+      .agu_err_id_valid(agu_err_id_valid),
+      .agu_err_id      (agu_err_id),
+      .lq_valid        (lq_valid),
+      .lq_ready        (lq_ready),
+      .lq_kind         (lq_kind),
+      .lq_last         (lq_last),
+      .lq_ent          (lq_ent),
+      .lq_tag          (lq_tag),
+      .lq_fof          (lq_fof),
+      .lq_va           (lq_va),
+      .lq_pre          (lq_pre),
+      .lq_ppn          (lq_ppn),
+      .lq_status       (lq_status),
+      .lq_bmask        (lq_bmask),
+      .lq_elem         (lq_elem),
+      .lq_reg          (lq_reg),
+      .lq_rel          (lq_rel),
+      .lq_rot          (lq_rot),
+      .lq_list         (lq_list),
+      .lq_ord          (lq_ord),
+      .lq_pieces       (lq_pieces),
+      .lq_check        (lq_check),
+      .fl_valid        (fl_valid),
+      .fl_ready        (fl_ready),
+      .fl_tag          (fl_tag),
+      .fl_reg          (fl_reg),
+      .fl_bmask        (fl_bmask),
+      .fl_restore      (fl_restore),
+      .fl_data         (fl_data),
+      .ri_valid        (ri_valid),
+      .ri_tag          (ri_tag),
+      .ri_vd           (ri_vd),
+      .ri_vdold        (ri_vdold),
+      .ri_eew          (ri_eew),
+      .ri_demul        (ri_demul),
+      .ri_nregs        (ri_nregs),
+      .rs_req_valid    (rs_req_valid),
+      .rs_req_ready    (rs_req_ready),
+      .rs_req_tag      (rs_req_tag),
+      .rs_req_elem     (rs_req_elem),
+      .rs_req_vd       (rs_req_vd),
+      .rs_req_vdold    (rs_req_vdold),
+      .rs_req_eew      (rs_req_eew),
+      .rs_req_demul    (rs_req_demul),
+      .rs_req_nregs    (rs_req_nregs)
   );
 
   ojv_xlat #(

@@ -87,6 +87,11 @@ module ojv_ord #(
     input  wire [    `OJV_ELEM_W-1:0] pchk_elem,
     input  wire [   `OJV_CAUSE_W-1:0] pchk_cause,
 
+    // Lowest poisoned element of a list store's check pass
+    input wire                       poison_valid,
+    input wire [$clog2(NUM_OPS)-1:0] poison_ent,
+    input wire [    `OJV_ELEM_W-1:0] poison_elem,
+
     // Store completion
     output wire                    cpl_valid,
     input  wire                    cpl_ready,
@@ -208,6 +213,10 @@ module ojv_ord #(
   reg [NUM_OPS-1:0] pchecked_next;
   reg [NUM_OPS-1:0] pfault_reg;
   reg [NUM_OPS-1:0] pfault_next;
+  reg [NUM_OPS-1:0] poison_reg;
+  reg [NUM_OPS-1:0] poison_next;
+  reg [ELEM_W-1:0] poison_elem_reg[0:NUM_OPS-1];
+  reg [ELEM_W-1:0] poison_elem_next[0:NUM_OPS-1];
 
   // Passes; the perform-pass end of a store is only watched by the checker
   reg [NUM_OPS-1:0] started_reg;
@@ -556,25 +565,27 @@ module ojv_ord #(
     cstarted_next        = cstarted_reg;
     pchecked_next        = pchecked_reg;
     pfault_next          = pfault_reg;
+    poison_next          = poison_reg;
     started_next         = started_reg;
     pass_ended_next      = pass_ended_reg;
     for (e = 0; e < NUM_OPS; e = e + 1) begin
-      older_next[e]    = older_reg[e];
-      rec_next[e]      = rec_reg[e];
-      first_next[e]    = first_reg[e];
-      end0_next[e]     = end0_reg[e];
-      end1_next[e]     = end1_reg[e];
-      split_next[e]    = split_reg[e];
-      vpn_plus_next[e] = vpn_plus_reg[e];
-      status0_next[e]  = status0_reg[e];
-      status1_next[e]  = status1_reg[e];
-      ppn0_next[e]     = ppn0_reg[e];
-      ppn1_next[e]     = ppn1_reg[e];
-      overlap_next[e]  = overlap_reg[e];
-      lo_next[e]       = lo_reg[e];
-      hi_next[e]       = hi_reg[e];
-      cause_next[e]    = cause_reg[e];
-      limit_next[e]    = limit_reg[e];
+      older_next[e]       = older_reg[e];
+      rec_next[e]         = rec_reg[e];
+      first_next[e]       = first_reg[e];
+      end0_next[e]        = end0_reg[e];
+      end1_next[e]        = end1_reg[e];
+      split_next[e]       = split_reg[e];
+      vpn_plus_next[e]    = vpn_plus_reg[e];
+      status0_next[e]     = status0_reg[e];
+      status1_next[e]     = status1_reg[e];
+      ppn0_next[e]        = ppn0_reg[e];
+      ppn1_next[e]        = ppn1_reg[e];
+      overlap_next[e]     = overlap_reg[e];
+      lo_next[e]          = lo_reg[e];
+      hi_next[e]          = hi_reg[e];
+      cause_next[e]       = cause_reg[e];
+      limit_next[e]       = limit_reg[e];
+      poison_elem_next[e] = poison_elem_reg[e];
     end
 
     // Page of the next 4 KiB, one stage after allocation
@@ -624,12 +635,23 @@ module ojv_ord #(
       limit_next[pchk_ent]    = pchk_fault ? pchk_elem : rec_reg[pchk_ent][`OJV_OP_EVL];
       cause_next[pchk_ent]    = pchk_fault ? pchk_cause : 5'd0;
     end
+    if (poison_valid & valid_reg[poison_ent] & store_vec[poison_ent]) begin
+      poison_next[poison_ent]      = 1'b1;
+      poison_elem_next[poison_ent] = poison_elem;
+    end
 
     // Trap decisions
     for (e = 0; e < NUM_OPS; e = e + 1) begin
       if (decide[e] & wide_reg[e]) begin
         decided_next[e] = 1'b1;
-        trap_next[e]    = pfault_reg[e];
+        trap_next[e]    = pfault_reg[e] | poison_reg[e];
+
+        // A poisoned element wins a tie, because a fault found from a bad
+        // index says nothing
+        if (poison_reg[e] & (~pfault_reg[e] | (poison_elem_reg[e] <= limit_reg[e]))) begin
+          limit_next[e] = poison_elem_reg[e];
+          cause_next[e] = `OJV_CAUSE_HW_ERROR;
+        end
       end else if (decide[e]) begin
         decided_next[e] = 1'b1;
         trap_next[e]    = fault_lo[e] | fault_hi[e];
@@ -727,6 +749,7 @@ module ojv_ord #(
       cstarted_next[free_ent]        = 1'b0;
       pchecked_next[free_ent]        = 1'b0;
       pfault_next[free_ent]          = 1'b0;
+      poison_next[free_ent]          = 1'b0;
       started_next[free_ent]         = 1'b0;
       pass_ended_next[free_ent]      = 1'b0;
       older_next[free_ent]           = valid_reg;
@@ -889,6 +912,7 @@ module ojv_ord #(
       cstarted_reg        <= {NUM_OPS{1'b0}};
       pchecked_reg        <= {NUM_OPS{1'b0}};
       pfault_reg          <= {NUM_OPS{1'b0}};
+      poison_reg          <= {NUM_OPS{1'b0}};
       started_reg         <= {NUM_OPS{1'b0}};
       pass_ended_reg      <= {NUM_OPS{1'b0}};
       vpn_valid_reg       <= 1'b0;
@@ -920,6 +944,7 @@ module ojv_ord #(
       cstarted_reg        <= cstarted_next;
       pchecked_reg        <= pchecked_next;
       pfault_reg          <= pfault_next;
+      poison_reg          <= poison_next;
       started_reg         <= started_next;
       pass_ended_reg      <= pass_ended_next;
       vpn_valid_reg       <= vpn_valid_next;
@@ -931,22 +956,23 @@ module ojv_ord #(
 
     // Payload, not reset
     for (e = 0; e < NUM_OPS; e = e + 1) begin
-      older_reg[e]    <= older_next[e];
-      rec_reg[e]      <= rec_next[e];
-      first_reg[e]    <= first_next[e];
-      end0_reg[e]     <= end0_next[e];
-      end1_reg[e]     <= end1_next[e];
-      split_reg[e]    <= split_next[e];
-      vpn_plus_reg[e] <= vpn_plus_next[e];
-      status0_reg[e]  <= status0_next[e];
-      status1_reg[e]  <= status1_next[e];
-      ppn0_reg[e]     <= ppn0_next[e];
-      ppn1_reg[e]     <= ppn1_next[e];
-      overlap_reg[e]  <= overlap_next[e];
-      lo_reg[e]       <= lo_next[e];
-      hi_reg[e]       <= hi_next[e];
-      cause_reg[e]    <= cause_next[e];
-      limit_reg[e]    <= limit_next[e];
+      older_reg[e]       <= older_next[e];
+      rec_reg[e]         <= rec_next[e];
+      first_reg[e]       <= first_next[e];
+      end0_reg[e]        <= end0_next[e];
+      end1_reg[e]        <= end1_next[e];
+      split_reg[e]       <= split_next[e];
+      vpn_plus_reg[e]    <= vpn_plus_next[e];
+      status0_reg[e]     <= status0_next[e];
+      status1_reg[e]     <= status1_next[e];
+      ppn0_reg[e]        <= ppn0_next[e];
+      ppn1_reg[e]        <= ppn1_next[e];
+      overlap_reg[e]     <= overlap_next[e];
+      lo_reg[e]          <= lo_next[e];
+      hi_reg[e]          <= hi_next[e];
+      cause_reg[e]       <= cause_next[e];
+      limit_reg[e]       <= limit_next[e];
+      poison_elem_reg[e] <= poison_elem_next[e];
     end
     vpn_ent_reg    <= vpn_ent_next;
     vpn_base_reg   <= vpn_base_next;

@@ -29,10 +29,20 @@ module ojv_agu_chk #(
     input wire [`OJV_PREG_W-1:0] pa_st_req_reg,
     input wire                   pa_st_rsp_valid,
 
-    input wire                       img_rd_valid,
-    input wire [$clog2(NUM_OPS)-1:0] img_rd_ent,
-    input wire                       c_img_rd_valid,
-    input wire                       e_img_rd_valid,
+    input wire                        img_rd_valid,
+    input wire [ $clog2(NUM_OPS)-1:0] img_rd_ent,
+    input wire                        c_img_rd_valid,
+    input wire                        e_img_rd_valid,
+    input wire [                 3:0] img_rd_idx,
+    input wire [VLEN/`OJV_GRAN_W-1:0] img_rd_bad,
+
+    input wire                       poison_valid,
+    input wire [$clog2(NUM_OPS)-1:0] poison_ent,
+    input wire [    `OJV_ELEM_W-1:0] poison_elem,
+    input wire                       agu_err_valid,
+    input wire                       c_img_err_valid,
+    input wire                       e_img_err_valid,
+    input wire [        NUM_OPS-1:0] check_ent_reg,
 
     input wire                       lq_valid,
     input wire                       lq_ready,
@@ -316,6 +326,120 @@ module ojv_agu_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       lq_fire && lq_line && !lq_killed && open_reg && !open_killed |-> lq_elem >= open_elem_reg);
 
+  // Poisoned image granules. The checker keeps the bad granules of every
+  // image read by entry and index, and the record of each entry's latest pass.
+  localparam NGRAN = VLEN / `OJV_GRAN_W;
+
+  reg [NGRAN-1:0] bad_tab[NUM_OPS][16];
+  reg [`OJV_OP_W-1:0] rec_tab[NUM_OPS];
+  reg [NUM_OPS-1:0] poisoned_reg;
+  reg [1:0] rd_pipe_valid;
+  reg [ENT_W-1:0] rd_pipe_ent[2];
+  reg [3:0] rd_pipe_idx[2];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_pipe_valid <= 2'b00;
+      poisoned_reg  <= '0;
+    end else begin
+      rd_pipe_valid  <= {rd_pipe_valid[0], img_rd_valid};
+      rd_pipe_ent[0] <= img_rd_ent;
+      rd_pipe_idx[0] <= img_rd_idx;
+      rd_pipe_ent[1] <= rd_pipe_ent[0];
+      rd_pipe_idx[1] <= rd_pipe_idx[0];
+      if (rd_pipe_valid[1]) bad_tab[rd_pipe_ent[1]][rd_pipe_idx[1]] <= img_rd_bad;
+      if (nxt_take) begin
+        rec_tab[nxt_ent] <= nxt_rec;
+        poisoned_reg[nxt_ent] <= 1'b0;
+      end
+      if (poison_valid) poisoned_reg[poison_ent] <= 1'b1;
+    end
+  end
+
+  // Element i of an entry's pass is poisoned when its mask bit or, for an
+  // active element, its index came from a bad granule
+  function automatic bit elem_poisoned(input [ENT_W-1:0] ent, input [9:0] i, input bit active);
+    reg [`OJV_OP_W-1:0] rec;
+    reg [12:0] ib;
+    reg [3:0] first;
+    begin
+      rec = rec_tab[ent];
+      first = rec[`OJV_OP_VM] ? 4'd0 : 4'd1;
+      ib = {3'b000, i} << rec[`OJV_OP_IEEW];
+      elem_poisoned = (!rec[`OJV_OP_VM] && bad_tab[ent][0][i[8:6]]) ||
+          (active && rec[`OJV_OP_MOP] != `OJV_MOP_UNIT && rec[`OJV_OP_MOP] != `OJV_MOP_STRIDE &&
+           bad_tab[ent][4'(first+4'(ib[12:6]))][ib[5:3]]);
+    end
+  endfunction
+
+  // A contiguous store line carries no byte of a poisoned element
+  function automatic bit line_poisoned(input [ENT_W-1:0] ent, input [63:0] va,
+                                       input [VLEN/8-1:0] bmask);
+    reg [`OJV_OP_W-1:0] rec;
+    reg [63:0] d;
+    reg [63:0] e;
+    begin
+      rec = rec_tab[ent];
+      line_poisoned = 1'b0;
+      for (int k = 0; k < VLEN / 8; k++) begin
+        d = va + 64'(k) - rec[`OJV_OP_BASE];
+        e = d >> rec[`OJV_OP_EEW];
+        if (bmask[k] && !rec[`OJV_OP_VM] && bad_tab[ent][0][e[8:6]]) line_poisoned = 1'b1;
+      end
+    end
+  endfunction
+
+  wire ps_perform = ps_store && !check_ent_reg[ps_ent];
+
+  a_poison_once :
+  assert property (@(posedge clk) disable iff (!rst_n) poison_valid |-> !poisoned_reg[poison_ent]);
+
+  a_poison_check_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) poison_valid |-> check_ent_reg[poison_ent]);
+
+  a_poison_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      poison_valid |-> poison_elem >= rec_tab[poison_ent][`OJV_OP_VSTART] &&
+      poison_elem < rec_tab[poison_ent][`OJV_OP_EVL] &&
+      elem_poisoned(
+      poison_ent, poison_elem, 1'b1
+  ));
+
+  a_img_err_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n) !(c_img_err_valid && e_img_err_valid));
+
+  a_img_err_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n) agu_err_valid |-> $past(
+      rd_pipe_valid[1]
+  ) && $past(
+      img_rd_bad
+  ) != '0);
+
+  generate
+    for (gk = 0; gk < 4; gk = gk + 1) begin : g_poison
+      wire [`OJV_PC_W-1:0] piece = ps_piece[gk*`OJV_PC_W+:`OJV_PC_W];
+      a_perform_not_poisoned :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ps_valid && ps_ready && !ps_killed && ps_perform && ps_pvalid[gk] |->
+          !elem_poisoned(
+          ps_ent, piece[`OJV_PC_ELEM], 1'b1
+      ));
+    end
+  endgenerate
+
+  a_contig_not_poisoned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      c_lq_valid && lq_ready && lq_kind == `OJV_ITEM_STORE && !lq_killed |->
+      !line_poisoned(
+      lq_ent, lq_va, lq_bmask
+  ));
+
+  c_poison :
+  cover property (@(posedge clk) disable iff (!rst_n) poison_valid);
+
+  c_img_err :
+  cover property (@(posedge clk) disable iff (!rst_n) agu_err_valid);
+
   // Coverage
   c_contend :
   cover property (@(posedge clk) disable iff (!rst_n) porta_contend);
@@ -379,6 +503,15 @@ bind ojv_agu ojv_agu_chk #(
     .img_rd_ent     (img_rd_ent),
     .c_img_rd_valid (c_img_rd_valid),
     .e_img_rd_valid (e_img_rd_valid),
+    .img_rd_idx     (img_rd_idx),
+    .img_rd_bad     (img_rd_bad),
+    .poison_valid   (poison_valid),
+    .poison_ent     (poison_ent),
+    .poison_elem    (poison_elem),
+    .agu_err_valid  (agu_err_valid),
+    .c_img_err_valid(c_img_err_valid),
+    .e_img_err_valid(e_img_err_valid),
+    .check_ent_reg  (check_ent_reg),
     .lq_valid       (lq_valid),
     .lq_ready       (lq_ready),
     .lq_kind        (lq_kind),

@@ -68,6 +68,8 @@ module ojv_ord_chk #(
     input logic [ $clog2(PG_DEPTH):0] pg_alloc_count,
     input logic                       pchk_valid,
     input logic [$clog2(NUM_OPS)-1:0] pchk_ent,
+    input logic                       poison_valid,
+    input logic [$clog2(NUM_OPS)-1:0] poison_ent,
 
     input logic                    cpl_valid,
     input logic                    cpl_ready,
@@ -84,6 +86,7 @@ module ojv_ord_chk #(
     input logic [        NUM_OPS-1:0] started_reg,
     input logic [        NUM_OPS-1:0] cstarted_reg,
     input logic [        NUM_OPS-1:0] pchecked_reg,
+    input logic [        NUM_OPS-1:0] poison_reg,
     input logic [        NUM_OPS-1:0] wide_reg,
     input logic [        NUM_OPS-1:0] captured_reg,
     input logic [        NUM_OPS-1:0] pass_ended_reg,
@@ -218,6 +221,15 @@ module ojv_ord_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       pchk_valid && valid_reg[pchk_ent] |-> store_vec[pchk_ent] && wide_reg[pchk_ent] &&
                                             cstarted_reg[pchk_ent] && !pchecked_reg[pchk_ent]);
+  // A poisoned element comes once per check pass and before its result
+  a_poison_in_check :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      poison_valid && valid_reg[poison_ent] |-> store_vec[poison_ent] && wide_reg[poison_ent] &&
+      cstarted_reg[poison_ent] && !pchecked_reg[poison_ent] && !poison_reg[poison_ent]);
+  a_poison_traps :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_valid && store_vec[cpl_ent_reg] && poison_reg[cpl_ent_reg] |->
+      cpl_trap && cpl_vstart < rec_reg[cpl_ent_reg][`OJV_OP_EVL]);
   a_list_cpl :
   assert property (@(posedge clk) disable iff (!rst_n)
       cpl_valid && store_vec[cpl_ent_reg] && wide_reg[cpl_ent_reg] |->
@@ -396,6 +408,8 @@ bind ojv_ord ojv_ord_chk #(
     .pg_alloc_count (pg_alloc_count),
     .pchk_valid     (pchk_valid),
     .pchk_ent       (pchk_ent),
+    .poison_valid   (poison_valid),
+    .poison_ent     (poison_ent),
     .cpl_valid      (cpl_valid),
     .cpl_ready      (cpl_ready),
     .cpl_tag        (cpl_tag),
@@ -408,6 +422,7 @@ bind ojv_ord ojv_ord_chk #(
     .started_reg    (started_reg),
     .cstarted_reg   (cstarted_reg),
     .pchecked_reg   (pchecked_reg),
+    .poison_reg     (poison_reg),
     .wide_reg       (wide_reg),
     .captured_reg   (captured_reg),
     .pass_ended_reg (pass_ended_reg),
