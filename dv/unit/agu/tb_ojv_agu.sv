@@ -51,6 +51,7 @@ class agu_op;
   logic [1:0] status0;
   logic [1:0] status1;
   logic [511:0] mask;
+  logic [7:0] bad;
   agu_item_t items[$];
   agu_fill_t fills[$];
   int ipos;
@@ -99,6 +100,15 @@ module tb_ojv_agu;
   logic [          2:0] img_rd_ent;
   logic [          3:0] img_rd_idx;
   logic [     VLEN-1:0] img_rd_data;
+  logic [          7:0] img_rd_bad;
+  logic                 poison_valid;
+  logic [          2:0] poison_ent;
+  logic [          9:0] poison_elem;
+  logic                 agu_err_valid;
+  logic [          3:0] agu_err_cause;
+  logic [         41:0] agu_err_line;
+  logic                 agu_err_id_valid;
+  logic [          5:0] agu_err_id;
   logic                 lq_valid;
   logic                 lq_ready;
   logic [          1:0] lq_kind;
@@ -127,59 +137,68 @@ module tb_ojv_agu;
       .VLEN   (VLEN),
       .NUM_OPS(NUM_OPS)
   ) dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .nxt_valid      (nxt_valid),
-      .nxt_take       (nxt_take),
-      .nxt_ent        (nxt_ent),
-      .nxt_pass       (nxt_pass),
-      .nxt_rec        (nxt_rec),
-      .nxt_ppn0       (nxt_ppn0),
-      .nxt_ppn1       (nxt_ppn1),
-      .nxt_pre0       (nxt_pre0),
-      .nxt_pre1       (nxt_pre1),
-      .nxt_status0    (nxt_status0),
-      .nxt_status1    (nxt_status1),
-      .nxt_limit      (nxt_limit),
-      .pass_done_valid(pass_done_valid),
-      .pass_done_ent  (pass_done_ent),
-      .kill_valid     (kill_valid),
-      .kill_ent       (kill_ent),
-      .kill_mask      (kill_mask),
-      .abort_valid    (abort_valid),
-      .abort_tag      (abort_tag),
-      .m_vrfa_valid   (m_vrfa_valid),
-      .m_vrfa_reg     (m_vrfa_reg),
-      .s_vrfa_data    (s_vrfa_data),
-      .pa_st_req_valid(pa_st_req_valid),
-      .pa_st_req_ready(pa_st_req_ready),
-      .pa_st_req_reg  (pa_st_req_reg),
-      .pa_st_rsp_valid(pa_st_rsp_valid),
-      .img_rd_valid   (img_rd_valid),
-      .img_rd_ent     (img_rd_ent),
-      .img_rd_idx     (img_rd_idx),
-      .img_rd_data    (img_rd_data),
-      .lq_valid       (lq_valid),
-      .lq_ready       (lq_ready),
-      .lq_kind        (lq_kind),
-      .lq_last        (lq_last),
-      .lq_ent         (lq_ent),
-      .lq_tag         (lq_tag),
-      .lq_fof         (lq_fof),
-      .lq_va          (lq_va),
-      .lq_pre         (lq_pre),
-      .lq_ppn         (lq_ppn),
-      .lq_status      (lq_status),
-      .lq_bmask       (lq_bmask),
-      .lq_elem        (lq_elem),
-      .lq_reg         (lq_reg),
-      .lq_rel         (lq_rel),
-      .lq_rot         (lq_rot),
-      .fl_valid       (fl_valid),
-      .fl_ready       (fl_ready),
-      .fl_tag         (fl_tag),
-      .fl_reg         (fl_reg),
-      .fl_bmask       (fl_bmask)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .nxt_valid       (nxt_valid),
+      .nxt_take        (nxt_take),
+      .nxt_ent         (nxt_ent),
+      .nxt_pass        (nxt_pass),
+      .nxt_rec         (nxt_rec),
+      .nxt_ppn0        (nxt_ppn0),
+      .nxt_ppn1        (nxt_ppn1),
+      .nxt_pre0        (nxt_pre0),
+      .nxt_pre1        (nxt_pre1),
+      .nxt_status0     (nxt_status0),
+      .nxt_status1     (nxt_status1),
+      .nxt_limit       (nxt_limit),
+      .pass_done_valid (pass_done_valid),
+      .pass_done_ent   (pass_done_ent),
+      .kill_valid      (kill_valid),
+      .kill_ent        (kill_ent),
+      .kill_mask       (kill_mask),
+      .abort_valid     (abort_valid),
+      .abort_tag       (abort_tag),
+      .m_vrfa_valid    (m_vrfa_valid),
+      .m_vrfa_reg      (m_vrfa_reg),
+      .s_vrfa_data     (s_vrfa_data),
+      .pa_st_req_valid (pa_st_req_valid),
+      .pa_st_req_ready (pa_st_req_ready),
+      .pa_st_req_reg   (pa_st_req_reg),
+      .pa_st_rsp_valid (pa_st_rsp_valid),
+      .img_rd_valid    (img_rd_valid),
+      .img_rd_ent      (img_rd_ent),
+      .img_rd_idx      (img_rd_idx),
+      .img_rd_data     (img_rd_data),
+      .img_rd_bad      (img_rd_bad),
+      .poison_valid    (poison_valid),
+      .poison_ent      (poison_ent),
+      .poison_elem     (poison_elem),
+      .agu_err_valid   (agu_err_valid),
+      .agu_err_cause   (agu_err_cause),
+      .agu_err_line    (agu_err_line),
+      .agu_err_id_valid(agu_err_id_valid),
+      .agu_err_id      (agu_err_id),
+      .lq_valid        (lq_valid),
+      .lq_ready        (lq_ready),
+      .lq_kind         (lq_kind),
+      .lq_last         (lq_last),
+      .lq_ent          (lq_ent),
+      .lq_tag          (lq_tag),
+      .lq_fof          (lq_fof),
+      .lq_va           (lq_va),
+      .lq_pre          (lq_pre),
+      .lq_ppn          (lq_ppn),
+      .lq_status       (lq_status),
+      .lq_bmask        (lq_bmask),
+      .lq_elem         (lq_elem),
+      .lq_reg          (lq_reg),
+      .lq_rel          (lq_rel),
+      .lq_rot          (lq_rot),
+      .fl_valid        (fl_valid),
+      .fl_ready        (fl_ready),
+      .fl_tag          (fl_tag),
+      .fl_reg          (fl_reg),
+      .fl_bmask        (fl_bmask)
   );
 
   // Phase settings
@@ -218,6 +237,11 @@ module tb_ojv_agu;
   // VRF and image models
   logic  [511:0] vrf              [128];
   logic  [511:0] img              [  8];
+  logic  [  7:0] img_bad          [  8];
+  logic          err_exp_p2;
+  logic          err_exp_p3;
+  int            err_count;
+  int            err_ops;
   logic          pa_p1_valid;
   logic  [  6:0] pa_p1_reg;
   logic          img_p1_valid;
@@ -268,7 +292,7 @@ module tb_ojv_agu;
         d = 64 * j + k - rot;
         if (d < 0 || d >= 512) continue;
         e = d >> o.eew;
-        if (e >= o.vstart && e < lim && (o.vm || o.mask[e])) begin
+        if (e >= o.vstart && e < lim && (o.vm || (o.mask[e] && !o.bad[e/64]))) begin
           bm[k] = 1'b1;
           if (lowest < 0) lowest = e;
         end
@@ -393,6 +417,13 @@ module tb_ojv_agu;
     o.mask = rand512();
     if (chance(10)) o.mask = '0;
     if (chance(10)) o.mask = '1;
+
+    // Bad granules of a masked store's mask image drop their elements
+    o.bad = '0;
+    if (o.store && !o.vm && chance(25)) begin
+      o.bad[$urandom%(chance(50)?2 : 8)] = 1'b1;
+      if (chance(30)) o.bad[$urandom%8] = 1'b1;
+    end
     model(o);
     return o;
   endfunction
@@ -420,8 +451,11 @@ module tb_ojv_agu;
     rec[`OJV_OP_VMASK] = o.vmask;
     rec[`OJV_OP_NREGS] = 4'(o.nregs);
     rec[`OJV_OP_NIMG] = (o.store && !o.vm) ? 4'd1 : 4'd0;
-    if (o.store) img[o.ent] = o.mask;
-    else vrf[o.vmask] = o.mask;
+    if (o.store) begin
+      img[o.ent] = o.mask;
+      img_bad[o.ent] = o.bad;
+      if (o.bad != 0) err_ops++;
+    end else vrf[o.vmask] = o.mask;
     nxt_valid <= 1'b1;
     nxt_ent <= o.ent;
     nxt_pass <= o.store ? `OJV_PASS_PERFORM : `OJV_PASS_LOAD;
@@ -598,15 +632,29 @@ module tb_ojv_agu;
       end
       if (pa_st_req_valid && dut.porta_contend) contend_count++;
       st_p2_valid <= st_p1_valid;
-      st_p2_reg <= st_p1_reg;
+      st_p2_reg   <= st_p1_reg;
       st_p1_valid <= pa_st_req_valid && pa_st_req_ready;
-      st_p1_reg <= pa_st_req_reg;
+      st_p1_reg   <= pa_st_req_reg;
       s_vrfa_data <= pa_p1_valid ? vrf[pa_p1_reg] : rand512();
       pa_p1_valid <= m_vrfa_valid;
-      pa_p1_reg <= m_vrfa_reg;
+      pa_p1_reg   <= m_vrfa_reg;
       img_rd_data <= img_p1_valid ? img[img_p1_ent] : rand512();
+      img_rd_bad  <= img_p1_valid ? img_bad[img_p1_ent] : 8'($urandom);
+
+      // A bad image read is reported one cycle after its data
+      err_exp_p2  <= img_p1_valid && (img_bad[img_p1_ent] != 0);
+      err_exp_p3  <= err_exp_p2;
+      if (agu_err_valid !== err_exp_p3) begin
+        fail($sformatf("agu_err_valid %b, want %b", agu_err_valid, err_exp_p3));
+      end
+      if (agu_err_valid) begin
+        err_count++;
+        if (agu_err_cause != `OJV_LOG_IMG_DBE || agu_err_line != 0 || agu_err_id_valid)
+          fail("image error report with wrong fields");
+      end
+      if (poison_valid) fail("poison report from a contiguous pass");
       img_p1_valid <= img_rd_valid;
-      img_p1_ent <= img_rd_ent;
+      img_p1_ent   <= img_rd_ent;
       if (img_rd_valid && img_rd_idx != 0) fail("image read of an index other than 0");
 
       // Abort applies to the position reached before this cycle's transfer
@@ -775,6 +823,12 @@ module tb_ojv_agu;
     fl_ready = 1'b0;
     s_vrfa_data = '0;
     img_rd_data = '0;
+    img_rd_bad = '0;
+    foreach (img_bad[e]) img_bad[e] = '0;
+    err_exp_p2 = 1'b0;
+    err_exp_p3 = 1'b0;
+    err_count = 0;
+    err_ops = 0;
     pa_p1_valid = 1'b0;
     pa_p1_reg = '0;
     img_p1_valid = 1'b0;
@@ -813,6 +867,9 @@ module tb_ojv_agu;
     $display("LMUL-1 vle64 (one line per op): %.3f items/cycle", rate);
 
     $display("port-A contention cycles: %0d", contend_count);
+    $display("masked stores with bad mask granules: %0d named, %0d image error reports", err_ops,
+             err_count);
+    if (err_count == 0) fail("no image error report seen");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_ojv_agu failed");
     $finish;

@@ -20,6 +20,12 @@ class elem_pass;
   bit last_seen;
   bit aborted;
   bit killed;
+  bit store;
+  bit check;
+  int limit;
+  int poison_exp;
+  bit poison_seen;
+  bit reads[9];
 endclass
 
 module tb_ojv_agu_elem;
@@ -36,6 +42,7 @@ module tb_ojv_agu_elem;
   logic [          2:0] pass_ent;
   logic [`OJV_OP_W-1:0] pass_rec;
   logic [          9:0] pass_limit;
+  logic                 pass_check;
   logic                 kill_valid;
   logic [  NUM_OPS-1:0] kill_ent;
   logic [         63:0] kill_mask;
@@ -45,6 +52,15 @@ module tb_ojv_agu_elem;
   logic [          6:0] pa_req_reg;
   logic                 pa_req_grant;
   logic [     VLEN-1:0] pa_rsp_data;
+  logic                 img_rd_valid;
+  logic [          2:0] img_rd_ent;
+  logic [          3:0] img_rd_idx;
+  logic [     VLEN-1:0] img_rd_data;
+  logic [  VLEN/64-1:0] img_rd_bad;
+  logic                 poison_valid;
+  logic [          2:0] poison_ent;
+  logic [          9:0] poison_elem;
+  logic                 img_err_valid;
   logic                 lf_valid;
   logic                 lf_ready;
   logic [`OJV_OP_W-1:0] lf_rec;
@@ -79,51 +95,61 @@ module tb_ojv_agu_elem;
       .VLEN   (VLEN),
       .NUM_OPS(NUM_OPS)
   ) dut (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .pass_valid  (pass_valid),
-      .pass_take   (pass_take),
-      .pass_ent    (pass_ent),
-      .pass_rec    (pass_rec),
-      .pass_limit  (pass_limit),
-      .kill_valid  (kill_valid),
-      .kill_ent    (kill_ent),
-      .kill_mask   (kill_mask),
-      .abort_valid (abort_valid),
-      .abort_tag   (abort_tag),
-      .pa_req_valid(pa_req_valid),
-      .pa_req_reg  (pa_req_reg),
-      .pa_req_grant(pa_req_grant),
-      .pa_rsp_data (pa_rsp_data),
-      .lf_valid    (lf_valid),
-      .lf_ready    (lf_ready),
-      .lf_rec      (lf_rec),
-      .lf_mask     (lf_mask),
-      .lf_busy     (lf_busy),
-      .lf_fl_valid (1'b0),
-      .lf_fl_tag   (6'd0),
-      .ri_valid    (ri_valid),
-      .ri_tag      (ri_tag),
-      .ri_vd       (ri_vd),
-      .ri_vdold    (ri_vdold),
-      .ri_eew      (ri_eew),
-      .ri_demul    (ri_demul),
-      .ri_nregs    (ri_nregs),
-      .ps_valid    (ps_valid),
-      .ps_ready    (ps_ready),
-      .ps_ent      (ps_ent),
-      .ps_tag      (ps_tag),
-      .ps_kind     (ps_kind),
-      .ps_fof      (ps_fof),
-      .ps_ord      (ps_ord),
-      .ps_window   (ps_window),
-      .ps_reg      (ps_reg),
-      .ps_last     (ps_last),
-      .ps_pvalid   (ps_pvalid),
-      .ps_line     (ps_line),
-      .ps_piece    (ps_piece),
-      .busy        (busy),
-      .walk_busy   (walk_busy)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .pass_valid   (pass_valid),
+      .pass_take    (pass_take),
+      .pass_ent     (pass_ent),
+      .pass_rec     (pass_rec),
+      .pass_limit   (pass_limit),
+      .pass_check   (pass_check),
+      .kill_valid   (kill_valid),
+      .kill_ent     (kill_ent),
+      .kill_mask    (kill_mask),
+      .abort_valid  (abort_valid),
+      .abort_tag    (abort_tag),
+      .pa_req_valid (pa_req_valid),
+      .pa_req_reg   (pa_req_reg),
+      .pa_req_grant (pa_req_grant),
+      .pa_rsp_data  (pa_rsp_data),
+      .img_rd_valid (img_rd_valid),
+      .img_rd_ent   (img_rd_ent),
+      .img_rd_idx   (img_rd_idx),
+      .img_rd_data  (img_rd_data),
+      .img_rd_bad   (img_rd_bad),
+      .poison_valid (poison_valid),
+      .poison_ent   (poison_ent),
+      .poison_elem  (poison_elem),
+      .img_err_valid(img_err_valid),
+      .lf_valid     (lf_valid),
+      .lf_ready     (lf_ready),
+      .lf_rec       (lf_rec),
+      .lf_mask      (lf_mask),
+      .lf_busy      (lf_busy),
+      .lf_fl_valid  (1'b0),
+      .lf_fl_tag    (6'd0),
+      .ri_valid     (ri_valid),
+      .ri_tag       (ri_tag),
+      .ri_vd        (ri_vd),
+      .ri_vdold     (ri_vdold),
+      .ri_eew       (ri_eew),
+      .ri_demul     (ri_demul),
+      .ri_nregs     (ri_nregs),
+      .ps_valid     (ps_valid),
+      .ps_ready     (ps_ready),
+      .ps_ent       (ps_ent),
+      .ps_tag       (ps_tag),
+      .ps_kind      (ps_kind),
+      .ps_fof       (ps_fof),
+      .ps_ord       (ps_ord),
+      .ps_window    (ps_window),
+      .ps_reg       (ps_reg),
+      .ps_last      (ps_last),
+      .ps_pvalid    (ps_pvalid),
+      .ps_line      (ps_line),
+      .ps_piece     (ps_piece),
+      .busy         (busy),
+      .walk_busy    (walk_busy)
   );
 
   // VRF contents seen through port A
@@ -154,6 +180,80 @@ module tb_ojv_agu_elem;
   end
   always @* begin
     pa_rsp_data = rd_valid1 ? vrf[rd_pipe1] : {16{32'hdead_beef}};
+  end
+
+  // Operand images in st by op-table entry, with their bad granules
+  logic [VLEN-1:0] img[8][9];
+  logic [VLEN/64-1:0] img_bad[8][9];
+  logic img_p0_valid;
+  logic img_p1_valid;
+  logic [2:0] img_p0_ent;
+  logic [2:0] img_p1_ent;
+  logic [3:0] img_p0_idx;
+  logic [3:0] img_p1_idx;
+  logic err_exp_reg;
+  elem_pass by_ent[8];
+  int err_seen = 0;
+  int poison_seen = 0;
+
+  always @(posedge clk) begin
+    img_p1_valid <= img_p0_valid;
+    img_p1_ent   <= img_p0_ent;
+    img_p1_idx   <= img_p0_idx;
+    img_p0_valid <= rst_n && img_rd_valid;
+    img_p0_ent   <= img_rd_ent;
+    img_p0_idx   <= img_rd_idx;
+  end
+
+  // Bad bits are all ones outside a read, so a landing that is not an image
+  // read must ignore them
+  always @* begin
+    img_rd_data = img_p1_valid ? img[img_p1_ent][img_p1_idx] : {16{32'hfeed_f00d}};
+    img_rd_bad  = img_p1_valid ? img_bad[img_p1_ent][img_p1_idx] : '1;
+  end
+
+  // Image reads: each image at most once per pass, and a perform-pass read
+  // that returns a bad granule is reported in the next cycle
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      err_exp_reg <= 1'b0;
+    end else begin
+      elem_pass q;
+      err_exp_reg <= 1'b0;
+      if (img_rd_valid) begin
+        q = by_ent[img_rd_ent];
+        if (q == null || !q.store) begin
+          fail($sformatf("image read of entry %0d with no store pass", img_rd_ent));
+        end else if (img_rd_idx > 8) begin
+          fail($sformatf("image read of index %0d", img_rd_idx));
+        end else begin
+          if (q.reads[img_rd_idx])
+            fail($sformatf("entry %0d read image %0d twice in one pass", img_rd_ent, img_rd_idx));
+          q.reads[img_rd_idx] = 1;
+        end
+      end
+      if (img_p1_valid) begin
+        q = by_ent[img_p1_ent];
+        err_exp_reg <= (q != null) && !q.check && (img_bad[img_p1_ent][img_p1_idx] != 0);
+      end
+      if (img_err_valid !== err_exp_reg) begin
+        fail($sformatf("img_err_valid %b, want %b", img_err_valid, err_exp_reg));
+      end
+      if (img_err_valid) err_seen++;
+      if (poison_valid) begin
+        q = by_ent[poison_ent];
+        poison_seen++;
+        if (q == null || !q.check) begin
+          fail($sformatf("poison of entry %0d with no check pass", poison_ent));
+        end else if (q.poison_seen) begin
+          fail($sformatf("tag %0d: second poison report", q.tag));
+        end else if (q.poison_exp < 0 || poison_elem != q.poison_exp) begin
+          fail($sformatf(
+               "tag %0d: poison at element %0d, want %0d", q.tag, poison_elem, q.poison_exp));
+        end
+        if (q != null) q.poison_seen = 1;
+      end
+    end
   end
 
   // Fill generator stand-in: busy for a few cycles after each start
@@ -192,19 +292,32 @@ module tb_ojv_agu_elem;
     bit vm = p.rec[`OJV_OP_VM];
     logic [63:0] base = p.rec[`OJV_OP_BASE];
     logic [63:0] stride = p.rec[`OJV_OP_STRIDE];
-    logic [VLEN-1:0] mask = vrf[p.rec[`OJV_OP_VMASK]];
+    logic [VLEN-1:0] mask = p.store ? img[p.ent][0] : vrf[p.rec[`OJV_OP_VMASK]];
     int vs2 = p.rec[`OJV_OP_VS2];
     int nb = 1 << eew;
-    for (int i = vstart; i < evl; i++) begin
+    int lim = (p.store && p.limit < evl) ? p.limit : evl;
+    int first_idx = vm ? 0 : 1;
+    p.exp.delete();
+    p.poison_exp = -1;
+    for (int i = vstart; i < lim; i++) begin
       logic [63:0] seg;
-      if (!vm && !mask[i]) continue;
+      bit active = vm || mask[i];
+      bit poisoned = 0;
+      if (p.store) begin
+        int ib = i << ieew;
+        poisoned = (!vm && img_bad[p.ent][0][i/64]) ||
+            (mop[0] && active && img_bad[p.ent][first_idx+ib/64][(ib%64)/8]);
+      end
+      if (poisoned && p.check && p.poison_exp < 0) p.poison_exp = i;
+      if (!active || poisoned) continue;
       if (mop == `OJV_MOP_UNIT) seg = base + 64'((i * (nf + 1)) << eew);
       else if (mop == `OJV_MOP_STRIDE) seg = base + 64'(i) * stride;
       else begin
         int byte_at = i << ieew;
         logic [63:0] idx = 0;
         for (int b = 0; b < (1 << ieew); b++) begin
-          idx[b*8+:8] = vrf[vs2+(byte_at+b)/64][((byte_at+b)%64)*8+:8];
+          if (p.store) idx[b*8+:8] = img[p.ent][first_idx+(byte_at+b)/64][((byte_at+b)%64)*8+:8];
+          else idx[b*8+:8] = vrf[vs2+(byte_at+b)/64][((byte_at+b)%64)*8+:8];
         end
         seg = base + idx;
       end
@@ -286,6 +399,33 @@ module tb_ojv_agu_elem;
     return p;
   endfunction
 
+  // Random list store pass: captured images copied from the VRF, and now and
+  // then one or two bad granules in the images the pass reads
+  function automatic elem_pass make_store(int kind, logic [5:0] tag, logic [2:0] ent, bit check);
+    elem_pass p = make_pass(kind, tag, ent);
+    int first_idx;
+    int nimg;
+    int evl;
+    p.store = 1;
+    p.check = check;
+    p.rec[`OJV_OP_STORE] = 1'b1;
+    first_idx = p.rec[`OJV_OP_VM] ? 0 : 1;
+    if (!p.rec[`OJV_OP_VM]) img[ent][0] = vrf[p.rec[`OJV_OP_VMASK]];
+    for (int r = 0; r < 8; r++) img[ent][first_idx+r] = vrf[p.rec[`OJV_OP_VS2]+r];
+    for (int r = 0; r < 9; r++) img_bad[ent][r] = '0;
+    nimg = first_idx + (p.rec[`OJV_OP_MOP] & 2'd1 ? 8 : 0);
+    if (nimg > 0 && ($urandom % 100) < 40) begin
+      int n = 1 + $urandom % 2;
+      for (int b = 0; b < n; b++) img_bad[ent][$urandom%nimg][$urandom%(VLEN/64)] = 1'b1;
+    end
+    evl = p.rec[`OJV_OP_EVL];
+    p.limit = evl;
+    if (!check && ($urandom % 100) < 30) begin
+      p.limit = p.rec[`OJV_OP_VSTART] + $urandom % (evl - p.rec[`OJV_OP_VSTART] + 1);
+    end
+    return p;
+  endfunction
+
   // Trace with +trace
   bit trace;
   initial trace = $test$plusargs("trace");
@@ -313,6 +453,7 @@ module tb_ojv_agu_elem;
       end else if (!p.killed) begin
         if (ps_last && lf_busy && lf_tag_q == ps_tag) fail("last beat while fills are pending");
         if (!ps_last && ps_pvalid == 0) fail("empty beat that is not the last");
+        if (ps_kind != (p.store ? `OJV_ITEM_STORE : `OJV_ITEM_LOAD)) fail("wrong beat kind");
         for (int k = 0; k < 4; k++) begin
           logic [PCW-1:0] pw;
           pw = ps_piece[k*PCW+:PCW];
@@ -357,6 +498,8 @@ module tb_ojv_agu_elem;
             fail($sformatf("tag %0d: last beat after %0d of %0d pieces", ps_tag, p.got, p.exp.size()
                  ));
           if (p.last_seen) fail($sformatf("tag %0d: second last beat", ps_tag));
+          if (p.check && p.poison_exp >= 0 && !p.poison_seen)
+            fail($sformatf("tag %0d: last beat without the poison report", ps_tag));
           p.last_seen = 1;
           by_tag[ps_tag] = null;
         end
@@ -375,13 +518,19 @@ module tb_ojv_agu_elem;
   endtask
 
   // ord stand-in: names passes in order, one ahead
-  task automatic run_passes(int count, int kind, int abort_pct, int kill_pct = 0);
+  task automatic run_passes(int count, int kind, int abort_pct, int kill_pct = 0,
+                            int store_pct = 0);
     int sent = 0;
     int next_tag = 0;
     while (sent < count) begin
       elem_pass p;
       while (by_tag[next_tag] != null) next_tag = (next_tag + 1) % 64;
-      p = make_pass(kind, next_tag[5:0], next_tag[2:0]);
+      if (($urandom % 100) < store_pct) begin
+        p = make_store(kind, next_tag[5:0], next_tag[2:0], 1'($urandom % 2));
+        by_ent[p.ent] = p;
+      end else begin
+        p = make_pass(kind, next_tag[5:0], next_tag[2:0]);
+      end
       expect_pieces(p);
       by_tag[next_tag] = p;
       passes.push_back(p);
@@ -389,10 +538,11 @@ module tb_ojv_agu_elem;
       pass_valid = 1'b1;
       pass_rec   = p.rec;
       pass_ent   = p.ent;
-      pass_limit = p.rec[`OJV_OP_EVL];
+      pass_limit = p.store ? p.limit : p.rec[`OJV_OP_EVL];
+      pass_check = p.check;
       wait_take();
       pass_valid = 1'b0;
-      if (($urandom % 100) < abort_pct) begin
+      if (!p.store && ($urandom % 100) < abort_pct) begin
         repeat ($urandom % 12) @(negedge clk);
         if (by_tag[p.tag] == p) begin
           p.aborted   = 1;
@@ -407,10 +557,12 @@ module tb_ojv_agu_elem;
         if (by_tag[p.tag] == p) begin
           p.killed   = 1;
           kill_valid = 1'b1;
-          kill_mask  = 64'd1 << p.tag;
+          if (p.store) kill_ent = 8'd1 << p.ent;
+          else kill_mask = 64'd1 << p.tag;
           @(negedge clk);
           kill_valid = 1'b0;
           kill_mask = '0;
+          kill_ent = '0;
           by_tag[p.tag] = null;
         end
       end
@@ -432,6 +584,122 @@ module tb_ojv_agu_elem;
         fail($sformatf("tag %0d: no last beat", passes[i].tag));
     end
     passes.delete();
+  endtask
+
+  // One pass alone, until the engine has drained
+  task automatic run_one(elem_pass p);
+    by_tag[p.tag] = p;
+    if (p.store) by_ent[p.ent] = p;
+    passes.push_back(p);
+    @(negedge clk);
+    pass_valid = 1'b1;
+    pass_rec   = p.rec;
+    pass_ent   = p.ent;
+    pass_limit = p.store ? p.limit : p.rec[`OJV_OP_EVL];
+    pass_check = p.check;
+    wait_take();
+    pass_valid = 1'b0;
+    while (busy || ps_valid) @(posedge clk);
+    repeat (4) @(posedge clk);
+    if (!p.last_seen) fail($sformatf("tag %0d: no last beat", p.tag));
+    passes.delete();
+  endtask
+
+  // Store pass of the directed poison cases, images cleared to a known state
+  function automatic elem_pass poison_pass(logic [1:0] mop, int eew, int ieew, int evl, int vstart,
+                                           bit vm, bit check, int tag);
+    elem_pass p = new;
+    p.tag = 6'(tag);
+    p.ent = 3'(tag % 8);
+    p.store = 1;
+    p.check = check;
+    p.limit = evl;
+    p.rec = '0;
+    p.rec[`OJV_OP_TAG] = p.tag;
+    p.rec[`OJV_OP_STORE] = 1'b1;
+    p.rec[`OJV_OP_MOP] = mop;
+    p.rec[`OJV_OP_EEW] = 2'(eew);
+    p.rec[`OJV_OP_IEEW] = 2'(ieew);
+    p.rec[`OJV_OP_DEMUL] = 2'd3;
+    p.rec[`OJV_OP_VM] = vm;
+    p.rec[`OJV_OP_EVL] = 10'(evl);
+    p.rec[`OJV_OP_VL] = 10'(evl);
+    p.rec[`OJV_OP_VSTART] = 10'(vstart);
+    p.rec[`OJV_OP_BASE] = 64'h8000;
+    p.rec[`OJV_OP_STRIDE] = 64'd24;
+    p.rec[`OJV_OP_VD] = 7'd64;
+    p.rec[`OJV_OP_VS2] = 7'd8;
+    p.rec[`OJV_OP_NREGS] = 4'd8;
+    for (int r = 0; r < 9; r++) begin
+      img[p.ent][r] = vrf[1+2*r];
+      img_bad[p.ent][r] = '0;
+    end
+    if (!vm) img[p.ent][0] = '1;
+    return p;
+  endfunction
+
+  // Run the check pass of a case, then its perform pass, which must drop the
+  // poisoned elements and report every bad image read
+  task automatic poison_case(string name, elem_pass chk, int want, int reads_bad);
+    elem_pass prf = new;
+    int errs;
+    expect_pieces(chk);
+    if (chk.poison_exp != want)
+      fail($sformatf("%s: model poisons element %0d, worked by hand %0d", name, chk.poison_exp, want
+           ));
+    run_one(chk);
+    if (want >= 0 && !chk.poison_seen) fail($sformatf("%s: no poison report", name));
+    prf.tag = chk.tag + 6'd1;
+    prf.ent = chk.ent;
+    prf.store = 1;
+    prf.check = 0;
+    prf.limit = chk.limit;
+    prf.rec = chk.rec;
+    prf.rec[`OJV_OP_TAG] = prf.tag;
+    expect_pieces(prf);
+    errs = err_seen;
+    run_one(prf);
+    if (err_seen - errs != reads_bad)
+      fail($sformatf("%s: %0d image error reports, want %0d", name, err_seen - errs, reads_bad));
+    $display("%-28s poison at %0d, perform pass %0d pieces, %0d error reports", name,
+             chk.poison_exp, prf.exp.size(), err_seen - errs);
+  endtask
+
+  task automatic run_poison_directed();
+    elem_pass p;
+
+    // Mask granule 1 (elements 64 to 127) of a strided store, from vstart 70;
+    // elements 64 to 80 are masked off and 70 still counts
+    p = poison_pass(`OJV_MOP_STRIDE, 0, 0, 200, 70, 1'b0, 1'b1, 40);
+    for (int i = 64; i <= 80; i++) img[p.ent][0][i] = 1'b0;
+    img_bad[p.ent][0] = 8'b0000_0010;
+    poison_case("mask granule", p, 70, 1);
+
+    // Index granule 5 of vsuxei64: element 5
+    p = poison_pass(`OJV_MOP_IDXU, 3, 3, 8, 0, 1'b1, 1'b1, 42);
+    img_bad[p.ent][0] = 8'b0010_0000;
+    poison_case("index granule", p, 5, 1);
+
+    // Index granules 5 and 7 of a masked vsuxei64 with element 5 masked off:
+    // a bad index counts only for an active element, so element 7
+    p = poison_pass(`OJV_MOP_IDXU, 3, 3, 8, 0, 1'b0, 1'b1, 44);
+    img[p.ent][0][5] = 1'b0;
+    img_bad[p.ent][1] = 8'b1010_0000;
+    poison_case("index granule, masked off", p, 7, 1);
+
+    // Lowest of two: mask granule 3 (elements 192 to 255) and index granule 4
+    // of index register 1 (elements 96 to 103) of vsuxei8, with 96 to 99
+    // masked off, so element 100
+    p = poison_pass(`OJV_MOP_IDXU, 0, 0, 300, 0, 1'b0, 1'b1, 46);
+    for (int i = 96; i <= 99; i++) img[p.ent][0][i] = 1'b0;
+    img_bad[p.ent][0] = 8'b0000_1000;
+    img_bad[p.ent][2] = 8'b0001_0000;
+    poison_case("lowest of two", p, 100, 2);
+
+    // A bad granule that no element reads is still reported in a perform pass
+    p = poison_pass(`OJV_MOP_IDXU, 3, 3, 4, 0, 1'b1, 1'b1, 48);
+    img_bad[p.ent][0] = 8'b1000_0000;
+    poison_case("unused granule", p, -1, 1);
   endtask
 
   // Back-to-back short gathers: vluxei64 at LMUL 1, eight elements
@@ -498,9 +766,14 @@ module tb_ojv_agu_elem;
   initial begin
     real rate;
     pass_valid = 1'b0;
-    pass_rec = '0;
-    pass_ent = '0;
+    pass_rec   = '0;
+    pass_ent   = '0;
     pass_limit = '0;
+    pass_check = 1'b0;
+    foreach (img[e, r]) begin
+      img[e][r] = '0;
+      img_bad[e][r] = '0;
+    end
     kill_valid = 1'b0;
     kill_ent = '0;
     kill_mask = '0;
@@ -528,6 +801,13 @@ module tb_ojv_agu_elem;
     $display("abort       %0d pieces checked, %0d failures", checked, failed);
     run_passes(300, -1, 0, 30);
     $display("kill        %0d pieces checked, %0d failures", checked, failed);
+    run_passes(400, -1, 0, 0, 100);
+    $display("list stores %0d pieces checked, %0d poison reports, %0d image errors, %0d failures",
+             checked, poison_seen, err_seen, failed);
+    run_passes(300, -1, 0, 20, 50);
+    $display("store kill  %0d pieces checked, %0d failures", checked, failed);
+    run_poison_directed();
+    if (poison_seen == 0 || err_seen == 0) fail("no poison or image error seen");
     run_short(64, 1'b0, rate);
     $display("vluxei64 LMUL 1, 8 elements, unmasked: %0.3f elements/cycle at the piece stream",
              rate);
