@@ -350,7 +350,7 @@ A double-bit error (any uncorrectable syndrome) has these outcomes:
    * - store data slot, read after commit
      - the line is not sent (no AW, no W), log entry of cause 4 with the line's physical address
    * - operand image, read by the check pass of a strided or indexed store (before commit)
-     - precise trap, cause 19, at the lowest element whose mask bit or index lies in a bad granule, active or not
+     - precise trap, cause 19, at the lowest element at or above ``vstart`` and below evl whose mask bit lies in a bad granule (active or not), or that is active and whose index lies in a bad granule
    * - operand image, read by a perform pass (after commit)
      - the elements whose mask bit or index lies in a bad granule are not sent, log entry of cause 5 with address 0, one entry per image read that finds a bad granule
 

@@ -164,7 +164,7 @@ The gather figures run under a 60-cycle read latency, a 20-cycle write response,
 
 Seeds 101 to 130 of ``random``, ``random_faults``, ``random_kills`` and ``reset_traffic`` were run once outside CI, and all 120 runs passed.
 
-Unit testbenches: ``dv/unit/agu`` (line walk, fills, active bytes, abort, kill, back-to-back throughput), ``dv/unit/agu_elem`` (the element engine against a piece model written from the unit interfaces: random strided, indexed and segment passes with vstart, masks, zero, negative and wrapping strides and elements split across lines, with port-A grants, piece-stream backpressure and fill-generator delays at random, aborts and kills in mid-pass, exactly one last beat per pass and never while its fills are pending, and back-to-back ``vluxei64`` at LMUL 1 at the piece stream), ``dv/unit/rtrk`` (ID lifecycle under out-of-order beats, kills and ARREADY backpressure, including a kill in the cycle of the last beat; ordered reads one at a time, also when the earlier one is killed; descriptors with piece lists; list lines through rtrk and wb together with agnostic fills, read errors, destination restores, kills and tag reuse), ``dv/unit/st`` (capture of up to nine images, assembly, strobes, the overlap hold, kills during capture, store throughput, and list stores: lines whose pieces come from several registers, bytes written by two pieces where the later must win, split elements, and ordered writes with slow B responses that the next ordered AW must wait for), ``dv/unit/coal`` (the coalescer and the list fill generator against a reference splitter and coalescer: strided, segment and indexed passes with random indices, masks, elements split across lines and kills in mid-pass, every active byte carried exactly once, item order, one last item per pass, fill byte masks, and the 8-in-2 gather rate of the coalescer alone).
+Unit testbenches: ``dv/unit/agu`` (line walk, fills, active bytes, abort, kill, back-to-back throughput, and mask images of masked stores with bad granules, whose elements must be dropped and whose reads must each raise one error report), ``dv/unit/agu_elem`` (the element engine against a piece model written from the unit interfaces: random strided, indexed and segment passes with vstart, masks, zero, negative and wrapping strides and elements split across lines, with port-A grants, piece-stream backpressure and fill-generator delays at random, aborts and kills in mid-pass, exactly one last beat per pass and never while its fills are pending, back-to-back ``vluxei64`` at LMUL 1 at the piece stream, and check and perform passes of list stores read from a model of st's image port with bad granules at random: the lowest poisoned element reported once per check pass, poisoned elements dropped, each image read at most once per pass and one error report per bad perform-pass read; directed cases for a mask granule, an index granule, a bad index of a masked-off element, the lower of two poisons and a bad granule that no element uses), ``dv/unit/rtrk`` (ID lifecycle under out-of-order beats, kills and ARREADY backpressure, including a kill in the cycle of the last beat; ordered reads one at a time, also when the earlier one is killed; descriptors with piece lists; list lines through rtrk and wb together with agnostic fills, read errors, destination restores, kills and tag reuse), ``dv/unit/st`` (capture of up to nine images, assembly, strobes, the overlap hold, kills during capture, store throughput, and list stores: lines whose pieces come from several registers, bytes written by two pieces where the later must win, split elements, and ordered writes with slow B responses that the next ordered AW must wait for), ``dv/unit/coal`` (the coalescer and the list fill generator against a reference splitter and coalescer: strided, segment and indexed passes with random indices, masks, elements split across lines and kills in mid-pass, every active byte carried exactly once, item order, one last item per pass, fill byte masks, and the 8-in-2 gather rate of the coalescer alone).
 
 
 Gather-model cases

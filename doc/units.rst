@@ -332,7 +332,31 @@ SECDED is done by two shared combinational modules for one 64-bit granule: ``ojv
 
 *Store arrays.* ``st`` encodes port B data into the data slots and port A data into the images as it captures them. The assembly decodes each slot read, counts corrected granules (``ce_sd_count``) and carries a bad-byte vector through its byte rotation and carry register beside the data. A line with a strobed bad byte is not sent and is reported on ``st``'s error report (cause 4, line). It still counts as assembled for the store, so the pass ends normally. ``st`` decodes image reads for the AGU, counts corrected granules (``ce_oi_count``) and returns the corrected word with ``img_rd_bad`` (one bit per granule) two cycles after the request, as before.
 
-*Images in the AGU.* An index or mask bit that comes from a bad granule poisons its element. In a check pass the element engine reports the lowest poisoned element at or above ``VSTART`` (and below ``EVL``) once, on ``poison_valid``/``poison_ent``/``poison_elem`` to ``ord``. ``ord`` completes the store with the lower of that element (cause 19) and the check's own fault element. In a perform pass a poisoned element is treated as masked off, and every image read that returned a bad granule raises the AGU's error report (cause 5, line 0). The contiguous walker treats mask bits from a bad granule the same way.
+*Images in the AGU.* The element engine and the contiguous walker keep the ``img_rd_bad`` bits of each image read beside its data: one bit per mask granule (granule g holds mask bits 64g to 64g + 63) and one per index granule (64-bit granule g of an index register holds its 64 / index-EEW indices). A segment is *poisoned* when its mask bit comes from a bad granule, whether or not it is active, or when it is active and its index comes from a bad granule. A bad index of a masked-off element is never used, so it poisons nothing. Every lane of a poisoned segment is dropped from its group like a masked-off lane, in check and perform passes alike. In a check pass the element therefore gets no page check and no page-list entry, which keeps the perform pass's items a prefix of the check pass's items.
+
+In a check pass the walker reports the first poisoned segment it meets, which is the lowest at or above ``VSTART`` and below ``EVL`` because groups are walked in segment order. The report is registered, one cycle after the group, and comes once per pass. A store pass ignores ``abort``, so the walk always reaches every segment. ``poison_valid`` is dropped in the cycle its entry is killed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``img_rd_bad``
+     - st to agu
+     - one bit per 64-bit granule of ``img_rd_data``, in the same cycle
+   * - ``poison_valid``, ``poison_ent``, ``poison_elem``
+     - agu to ord
+     - single-cycle event: the check pass of entry ``poison_ent`` found its lowest poisoned element ``poison_elem``
+   * - ``agu_err_valid``, ``agu_err_cause``, ``agu_err_line``, ``agu_err_id_valid``, ``agu_err_id``
+     - agu to regs
+     - error report of an image read, cause ``OJV_LOG_IMG_DBE`` (5), line 0, no ID
+
+``ord`` keeps the poisoned element per entry and applies it when it decides the store's trap, a cycle after both capture and ``pchk`` have ended. A poison that arrives with the ``pchk`` of its pass therefore still counts, and in practice it arrives many cycles earlier, since ``pchk`` waits for the pass's last item to leave ``xlat``. The store traps at the lower of the poisoned element (cause 19) and the ``pchk`` fault element. A tie cannot happen, because a poisoned element sends no page check, but we let the poison win it. The perform pass then runs with ``nxt_limit`` at the trap element, as for any trapped store.
+
+In a perform pass a poisoned element is not sent. Every image read whose ``img_rd_bad`` is not zero raises ``agu_err_valid`` one cycle after the data, whether or not an element uses the bad granule and whether or not the pass has been killed since the read. The check pass reports nothing on ``agu_err``, since its store traps instead. The contiguous walker reads the mask image of a masked unit-stride store at the take and clears the mask bits of every bad granule before it builds the active bytes, with the same error report. The two engines never read images in the same cycle, so their reports never meet.
+
+Note that a store trapped on a poisoned mask granule reads its whole mask image again in its perform pass, so a permanent error there is also logged once at the perform pass. Index images above the trap element are not read again.
 
 *Write watchdog.* The write tracker uses the same coarse timer with ``WR_WDOG``, from the AW handshake. A timed-out entry reports cause 3 with its line and entry, is counted as finished for its store (so ``st_done`` can follow), and keeps its line and strobes for the overlap hold until its late B, which frees it and reports nothing. Several entries can time out in the same tick, so the tracker reports them one per cycle from per-entry flags.
 
