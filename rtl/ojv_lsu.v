@@ -377,26 +377,15 @@ module ojv_lsu #(
   wire [                3:0] ce_oi_count;
   wire [               15:0] rd_wdog_limit;
   wire [               15:0] wr_wdog_limit;
-  // Image error report, not yet read by regs
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire                       agu_err_valid;
-  wire [                3:0] agu_err_cause;
-  wire [         LINE_W-1:0] agu_err_line;
-  wire                       agu_err_id_valid;
-  wire [                5:0] agu_err_id;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Not yet driven
-  assign img_rd_bad = {(VLEN / 64) {1'b0}};
 
   // Idle and fence
-  wire disp_idle;
-  wire ord_idle;
-  wire xlat_idle;
-  wire rtrk_idle;
-  wire wb_idle;
-  wire st_idle;
-  wire fence_fire;
+  wire                       disp_idle;
+  wire                       ord_idle;
+  wire                       xlat_idle;
+  wire                       rtrk_idle;
+  wire                       wb_idle;
+  wire                       st_idle;
+  wire                       fence_fire;
 
   assign s_fence_ready = rst_n & disp_idle & ord_idle & xlat_idle & rtrk_idle & wb_idle & st_idle;
   assign fence_fire    = s_fence_valid & s_fence_ready;
@@ -908,6 +897,7 @@ module ojv_lsu #(
   );
 
   // Error sources not yet driven
+  assign img_rd_bad = {(VLEN / 64) {1'b0}};
   assign wtrk_err_id_valid = 1'b0;
   assign wtrk_err_id = 6'd0;
   assign asm_err_valid = 1'b0;
@@ -915,11 +905,6 @@ module ojv_lsu #(
   assign asm_err_line = {LINE_W{1'b0}};
   assign asm_err_id_valid = 1'b0;
   assign asm_err_id = 6'd0;
-  assign agu_err_valid = 1'b0;
-  assign agu_err_cause = 4'd0;
-  assign agu_err_line = {LINE_W{1'b0}};
-  assign agu_err_id_valid = 1'b0;
-  assign agu_err_id = 6'd0;
   assign wb_err_valid = 1'b0;
   assign wb_err_cause = 4'd0;
   assign wb_err_line = {LINE_W{1'b0}};
