@@ -125,7 +125,7 @@ Decode and element counts
 
 For unit-stride and strided ops the data EEW comes from ``width``. For indexed ops the data EEW is SEW and ``width`` gives the index EEW. EMUL = EEW / SEW x LMUL; a fractional EMUL uses one register. The effective element count evl is ``vl`` for normal and fault-only-first ops, ``ceil(vl / 8)`` bytes for mask ops (EEW 8), and ``nf x VLEN / EEW`` for whole-register ops. For segment ops an element is a segment, and ``vstart`` and evl count segments.
 
-An op is illegal, and completes at once with a trap of cause 2 (illegal instruction) and ``vstart`` unchanged, when any of these holds: ``vill`` is set (except for whole-register and mask ops, which ignore ``vtype``); ``width`` is not 0, 5, 6 or 7; the data or index EEW is above 64; EMUL (data or index) is above 8 or below 1/8; EMUL x nf is above 8; a whole-register op has nf + 1 other than 1, 2, 4 or 8 or is masked; a mask op has nf other than 0 or is masked; ``umop`` is not one of the encodings above for the op's direction (fault-only-first is a load only); a register group is not aligned to its size (EMUL registers) or runs past register 127; or the op is of a kind that this release does not perform (see Features in the README). ``vlmul`` = 4 is reserved and illegal.
+An op is illegal, and completes at once with a trap of cause 2 (illegal instruction) and ``vstart`` unchanged, when any of these holds: ``vill`` is set (except for whole-register and mask ops, which ignore ``vtype``); ``width`` is not 0, 5, 6 or 7; the data or index EEW is above 64; EMUL (data or index) is above 8 or below 1/8; EMUL x nf is above 8; a whole-register op has nf + 1 other than 1, 2, 4 or 8 or is masked; a mask op has nf other than 0 or is masked; ``umop`` is not one of the encodings above for the op's direction (fault-only-first is a load only); or a register group is not aligned to its size (EMUL registers) or runs past register 127. ``vlmul`` = 4 is reserved and illegal.
 
 An op with evl = 0 or ``vstart`` >= evl completes at once as done and touches nothing.
 

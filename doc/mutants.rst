@@ -83,21 +83,21 @@ The table below gives the result of every row with all eight units listed. It co
      - Caught by
    * - M01
      - disp
-     - ``ojv_disp.v:472``
+     - ``ojv_disp.v:466``
      - control
      - ``top:us_load 1``
      - killed
      - assertion at ``ojv_disp_chk.sv:89``
    * - M02
      - disp
-     - ``ojv_disp.v:471``
+     - ``ojv_disp.v:465``
      - control
      - ``top:us_load 1``
      - killed
      - assertion at ``ojv_disp_chk.sv:308``
    * - M03
      - disp
-     - ``ojv_disp.v:332``
+     - ``ojv_disp.v:326``
      - data
      - ``top:whole_reg 1``
      - killed

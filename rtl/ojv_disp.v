@@ -256,7 +256,6 @@ module ojv_disp #(
   wire              umop_mask;
   wire              umop_fof;
   wire              umop_ok;
-  wire              kind_performed;
   wire              ignores_vtype;
   wire [       1:0] sew_log;
   wire [       2:0] lmul_log;
@@ -299,11 +298,6 @@ module ojv_disp #(
   assign umop_fof = is_unit && (h_umop == `OJV_UMOP_RAW_FOF);
   assign umop_ok = !is_unit || umop_normal || umop_whole || umop_mask || (umop_fof && !h_store);
   assign ignores_vtype = umop_whole || umop_mask;
-
-  // Kinds performed in this release. Every other kind decodes fully and then
-  // completes as illegal.
-  assign kind_performed = (is_unit && (((umop_normal || umop_fof) && (h_nf == 3'd0 || !h_store)) ||
-                                       umop_whole || umop_mask)) || (!is_unit && !h_store);
 
   always @* begin
     case (h_width)
@@ -366,7 +360,7 @@ module ojv_disp #(
   assign group_ok = ((h_vd & ((7'd1 << demul) - 7'd1)) == {PREG_W{1'b0}}) &&
                     ({1'b0, h_vd} + {4'b0000, nregs} <= 8'd128);
 
-  assign legal = kind_performed && umop_ok && width_ok && vtype_ok && whole_ok && mask_ok && group_ok;
+  assign legal = umop_ok && width_ok && vtype_ok && whole_ok && mask_ok && group_ok;
 
   // Element counts
   assign evl_mask = {3'b000, h_vl[ELEM_W-1:3]} + {{(ELEM_W - 1) {1'b0}}, |h_vl[2:0]};

@@ -156,10 +156,12 @@ module ojv_disp_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (op_fire || cpl_fire) && order_known_reg && !kill_valid |-> op_seq == order_next_seq_reg);
 
-  // Record of a performed op: list stores are not performed yet
+  // Record of a performed op: page-list reservation of list stores
   assert property (@(posedge clk) disable iff (!rst_n)
-      op_valid && op_rec[`OJV_OP_STORE] |->
-      op_rec[`OJV_OP_MOP] == `OJV_MOP_UNIT && op_rec[`OJV_OP_NF] == 3'd0);
+      op_valid |-> op_rec[`OJV_OP_PGRES] ==
+          ((op_store && op_umop != `OJV_UMOP_WHOLE &&
+            (op_rec[`OJV_OP_MOP] != `OJV_MOP_UNIT || op_rec[`OJV_OP_NF] != 3'd0)) ?
+               {7'd0, op_nregs} << (3'd7 - op_eew) : 11'd0));
   assert property (@(posedge clk) disable iff (!rst_n)
       op_valid |-> op_evl != '0 && op_vstart < op_evl);
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -252,8 +254,7 @@ module ojv_disp_chk #(
     endcase
     r.eew_log = $clog2(eew_bytes);
     if (s_disp_mop != 2'd0) begin
-      // Strided and indexed loads; their stores are not performed yet
-      if (s_disp_store) legal = 1'b0;
+      // Strided and indexed ops
       if (s_disp_vill || s_disp_vtype[2:0] == 3'd4 || s_disp_vtype[5]) legal = 1'b0;
       sew_bytes = 1 << s_disp_vtype[4:3];
       lmul_x8 = s_disp_vtype[2] ? (8 >> (8 - int'(s_disp_vtype[2:0]))) : (8 << s_disp_vtype[2:0]);
@@ -287,7 +288,6 @@ module ojv_disp_chk #(
       r.vta = 1'b1;
       r.vma = 1'b0;
     end else if (s_disp_umop == 5'd0 || (s_disp_umop == 5'd16 && !s_disp_store)) begin
-      if (s_disp_nf != 0 && s_disp_store) legal = 1'b0;
       if (s_disp_vill || s_disp_vtype[2:0] == 3'd4 || s_disp_vtype[5]) legal = 1'b0;
       sew_bytes = 1 << s_disp_vtype[4:3];
       lmul_x8   = s_disp_vtype[2] ? (8 >> (8 - int'(s_disp_vtype[2:0]))) : (8 << s_disp_vtype[2:0]);

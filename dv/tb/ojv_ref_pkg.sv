@@ -33,10 +33,6 @@ package ojv_ref_pkg;
   int unsigned seed = 1;
   bit failed = 0;
 
-  // Strided, indexed and segment stores are not built in this release. Tests
-  // of those kinds clear this and expect what the specification gives.
-  bit only_built_kinds = 1;
-
   function automatic void fail(string msg);
     if (!failed) begin
       failed = 1;
@@ -140,6 +136,11 @@ package ojv_ref_pkg;
 
   // Store bytes committed and not yet written over AXI, oldest first
   pend_t pending[longint unsigned][$];
+
+  // Positions in pending[pa] where the next write of pa may start, ascending,
+  // when that is not just the head. Two elements of one store can give a byte
+  // the same value, and a write of that value may be either of them.
+  int pend_reach[longint unsigned][$];
 
   // Model functions live in a class so that Verilator compiles each once
   class ojv_ref;
@@ -295,7 +296,6 @@ package ojv_ref_pkg;
         d.rpf = (emul8 > 8) ? emul8 / 8 : 1;
         d.group_regs = d.rpf * d.nfields;
         d.evl = op.vl;
-        if (only_built_kinds && op.store && (op.mop != 0 || op.nf != 0)) ok = 0;
       end
 
       if ((op.vd % d.rpf) != 0) ok = 0;
@@ -311,17 +311,6 @@ package ojv_ref_pkg;
         d.group_regs = 0;
         d.idx_regs   = 0;
       end
-      return d;
-    endfunction
-
-    // Decode of the specification, whatever this release performs; the core
-    // model keeps the register contract by it
-    static function dec_t decode_spec(op_t op);
-      dec_t d;
-      bit keep = only_built_kinds;
-      only_built_kinds = 0;
-      d = decode(op);
-      only_built_kinds = keep;
       return d;
     endfunction
 
@@ -612,10 +601,6 @@ package ojv_ref_pkg;
     return ojv_ref::decode(op);
   endfunction
 
-  function automatic dec_t decode_spec(op_t op);
-    return ojv_ref::decode_spec(op);
-  endfunction
-
   function automatic longint unsigned index_value(dec_t d, vreg_t idx[8], input int i);
     return ojv_ref::index_value(d, idx, i);
   endfunction
@@ -732,7 +717,7 @@ package ojv_ref_pkg;
     static function int vlmax(int sew, int lmul8);
       return lmul8 * 64 / sew;
     endfunction
-    // Random op drawn from the kinds this release performs, plus some illegal ones
+    // Random contiguous op, sometimes turned into an illegal or list op
     static function op_t random_op(longint unsigned region, int region_bytes, int illegal_percent);
       op_t op;
       int kind = $urandom_range(99);
@@ -825,7 +810,7 @@ package ojv_ref_pkg;
       endcase
       op.base = base;
 
-      // Illegal encodings and unbuilt kinds
+      // Illegal encodings and list ops with random operands
       if ($urandom_range(99) < illegal_percent) begin
         case ($urandom_range(
             7
@@ -892,7 +877,7 @@ package ojv_ref_pkg;
                      $urandom_range(1), $urandom_range(1), region, 0, 0, 24);
         op.vd = 8;
         op.vs2 = 24;
-        d = decode_spec(op);
+        d = decode(op);
         if (d.legal && d.group_regs <= 8 && d.idx_regs <= 8) break;
       end
       if (op.mop[0] && width_bytes(op.width) <= 2 && d.idx_regs <= 4) op.avs2 = 28;

@@ -178,6 +178,10 @@ module ojv_tb_axi (
     end
     for (int k = 0; k < 64; k++) begin
       longint unsigned pa = (line << 6) + longint'(k);
+      int from[$];
+      int next[$];
+      int passed;
+      bit reach;
       pend_t p;
       if (!w.strb[k]) continue;
       if (!pending.exists(pa) || pending[pa].size() == 0)
@@ -190,12 +194,17 @@ module ojv_tb_axi (
       if (p.committed_at >= w.at)
         fail($sformatf("AXI: byte %h written before its store committed", pa));
 
-      // Values of lower elements of the same store may be skipped, never its last
-      while (p.value != w.data[k*8+:8] && !p.last) begin
-        void'(pending[pa].pop_front());
-        p = pending[pa][0];
+      // Values of lower elements of the same store may be skipped, never its
+      // last. Every entry the write can stand for is kept as a position.
+      if (pend_reach.exists(pa)) from = pend_reach[pa];
+      else from.push_back(0);
+      reach = 0;
+      foreach (pending[pa][j]) begin
+        reach = reach || (j inside {from});
+        if (reach && pending[pa][j].value == w.data[k*8+:8]) next.push_back(j + 1);
+        reach = reach && !pending[pa][j].last;
       end
-      if (p.value != w.data[k*8+:8])
+      if (next.size() == 0)
         fail($sformatf(
              "AXI: byte %h written with %02h, expected %02h (store seq %0d)",
              pa,
@@ -203,7 +212,13 @@ module ojv_tb_axi (
              p.value,
              p.seq
              ));
-      void'(pending[pa].pop_front());
+
+      // Drop the entries that every position has passed
+      passed = next[0];
+      for (int j = 0; j < passed; j++) void'(pending[pa].pop_front());
+      foreach (next[j]) next[j] -= passed;
+      if (next.size() == 1) pend_reach.delete(pa);
+      else pend_reach[pa] = next;
       if (pending[pa].size() == 0) pending.delete(pa);
     end
   endfunction

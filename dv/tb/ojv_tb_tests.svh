@@ -254,7 +254,7 @@ task automatic test_mask();
   end
 endtask
 
-// Every illegal rule, and the kinds this release does not perform
+// Every illegal rule
 task automatic test_illegal();
   op_t op;
   op_t list[$];
@@ -307,23 +307,6 @@ task automatic test_illegal();
   op.vs2 = 0;
   op.vmask = 0;
   list.push_back(op);
-
-  // Kinds not built: strided, indexed and unit-stride segment stores
-  for (int n = 0; n < 12; n++) begin
-    op = mk_op(1, UMOP_NORMAL, 16, 16, 8, 20, n % 3, 1, 0, 0, base, 8);
-    case (n % 4)
-      0: op.mop = 2;
-      1: op.mop = 1;
-      2: op.mop = 3;
-      default: begin
-        op.nf   = 3'($urandom_range(1, 7));
-        op.umop = (op.store || n % 8 < 4) ? 5'(UMOP_NORMAL) : 5'(UMOP_FOF);
-      end
-    endcase
-    op.stride = 64'd64;
-    op.avs2   = 16;
-    list.push_back(op);
-  end
 
   foreach (list[i]) begin
     if (decode(list[i]).legal && !list[i].raw) begin
@@ -1352,7 +1335,6 @@ function automatic void fill_index_block(int limit);
 endfunction
 
 function automatic void list_models();
-  only_built_kinds = 0;
   map_region(REGION_VA, REGION_PAGES + 8);
   quick_models();
 endfunction
@@ -1406,7 +1388,7 @@ task automatic test_strided(bit store);
     if (vmax < vl) vl = vmax;
     op = mk_list(store, 2, eew, sew, lmul8, 0, vl, 0, n % 2 == 0, $urandom_range(1),
                  $urandom_range(1), base, stride, 0, 24);
-    op.avd = pick_list_avd(decode_spec(op).rpf, decode_spec(op).group_regs, !op.vm);
+    op.avd = pick_list_avd(decode(op).rpf, decode(op).group_regs, !op.vm);
     if (n % 16 == 15) begin
       wait_ops_done();
       set_arch(0, random_vreg());
@@ -1455,7 +1437,7 @@ task automatic test_indexed(bit store);
                      $urandom_range(1), base, 0, 0, 24);
         op.vd = 8;
         op.vs2 = 24;
-        d = decode_spec(op);
+        d = decode(op);
         if (d.legal && d.idx_regs <= 8 && d.group_regs <= 8) break;
       end
       op.vl = $urandom_range(3) ? vlmax(sew, lmul8) : $urandom_range(1, vlmax(sew, lmul8));
@@ -1492,7 +1474,7 @@ task automatic test_segment(bit store);
                    $urandom_range(1), region_addr(PAGE * 2 + $urandom_range(2 * PAGE)), 0, 0, 24);
       op.vd = 8;
       op.vs2 = 24;
-      d = decode_spec(op);
+      d = decode(op);
       if (d.legal && d.group_regs <= 8) break;
     end
     op.vl = $urandom_range(2) ? vlmax(sew, lmul8) : $urandom_range(1, vlmax(sew, lmul8));
@@ -1536,7 +1518,7 @@ task automatic test_fof_list(bit last);
       wait_ops_done();
       set_arch(0, random_vreg() | (512'h1 << (vl - 1)) | 512'h1);
     end
-    op.avd = pick_list_avd(decode_spec(op).rpf, decode_spec(op).group_regs, !op.vm);
+    op.avd = pick_list_avd(decode(op).rpf, decode(op).group_regs, !op.vm);
     push(op);
   end
 endtask
@@ -1947,7 +1929,6 @@ endtask
 // backpressure, held responses and TLB misses
 task automatic test_random_list(int ops, bit stores);
   longint unsigned alias_va = REGION_VA + longint'(REGION_PAGES * PAGE);
-  only_built_kinds = 0;
   map_region(REGION_VA, REGION_PAGES);
   stress_models();
   map_page(alias_va >> 12, region_ppn((REGION_VA >> 12) + 3));
@@ -1971,7 +1952,7 @@ task automatic test_random_list(int ops, bit stores);
       if (!stores) op.store = 0;
       if (op.umop == UMOP_FOF) op.store = 0;
       op.avd = op.avd % 24;
-      if (op.avd % 8 + decode_spec(op).group_regs > 8) op.avd = op.avd & ~7;
+      if (op.avd % 8 + decode(op).group_regs > 8) op.avd = op.avd & ~7;
       if (!op.vm && !op.store && op.avd == 0) op.avd = 8;
     end else op = random_list_op(REGION_VA, (REGION_PAGES + 2) * PAGE, stores);
     push(op);
@@ -1988,7 +1969,6 @@ task automatic test_perf_gather(int kind, int lmul8, bit masked, int tlb_latency
   real target = (kind == 0) ? 0.85 : 2.5;
   real figure;
   string name;
-  only_built_kinds = 0;
   map_region(REGION_VA, pages);
   u_axi.rd_min_latency = 60;
   u_axi.rd_max_latency = 60;
@@ -2097,46 +2077,42 @@ task automatic test_ref_model_list();
   longint unsigned base = REGION_VA + 64'h2000;
   longint unsigned pa;
   string err;
-  only_built_kinds = 0;
   map_region(REGION_VA, REGION_PAGES);
   for (int r = 0; r < 8; r++) idx[r] = '0;
 
   // Decode: EMUL, index EMUL and fields
   op = mk_list(0, 1, 64, 8, 8, 0, 8, 0, 1, 0, 0, base, 0, 0, 0);
-  d = decode_spec(op);
+  d = decode(op);
   if (!d.legal || d.idx_regs != 8 || d.group_regs != 1) fail("model: vluxei64 at SEW 8 LMUL 1");
   op = mk_list(0, 1, 64, 8, 16, 0, 8, 0, 1, 0, 0, base, 0, 0, 0);
-  if (decode_spec(op).legal) fail("model: vluxei64 at SEW 8 LMUL 2 has index EMUL 16");
+  if (decode(op).legal) fail("model: vluxei64 at SEW 8 LMUL 2 has index EMUL 16");
   op = mk_list(0, 2, 64, 8, 1, 7, 8, 0, 1, 0, 0, base, 0, 0, 0);
-  d = decode_spec(op);
+  d = decode(op);
   if (!d.legal || d.group_regs != 8 || d.rpf != 1) fail("model: vlsseg8e64 at SEW 8 LMUL 1/8");
   op = mk_list(0, 0, 16, 16, 16, 4, 8, 0, 1, 0, 0, base, 0, 0, 0);
-  if (decode_spec(op).legal) fail("model: vlseg5e16 at EMUL 2 needs 10 registers");
+  if (decode(op).legal) fail("model: vlseg5e16 at EMUL 2 needs 10 registers");
   op = mk_list(0, 3, 8, 32, 32, 1, 8, 0, 1, 0, 0, base, 0, 8, 0);
   op.vd = 8;
   op.vs2 = 1;
-  d = decode_spec(op);
+  d = decode(op);
   if (!d.legal || d.group_regs != 8 || d.idx_regs != 1) fail("model: vloxseg2ei8 at SEW 32 LMUL 4");
-  only_built_kinds = 1;
-  if (!decode(op).legal) fail("model: list loads are illegal while only built kinds are performed");
   op.store = 1;
-  if (decode(op).legal) fail("model: list stores are legal while only built kinds are performed");
+  if (!decode(op).legal) fail("model: vsoxseg2ei8 at SEW 32 LMUL 4");
   op.store = 0;
-  only_built_kinds = 0;
 
   // Addresses: negative stride, zero-extended and wrapping indices, segment order
   op = mk_list(0, 2, 16, 16, 8, 2, 8, 0, 1, 0, 0, base, -64'd10, 0, 0);
-  d = decode_spec(op);
+  d = decode(op);
   if (elem_va(op, d, idx, 2, 1) != base - 64'd20 + 64'd2) fail("model: strided segment address");
   op = mk_list(0, 0, 32, 32, 8, 3, 8, 0, 1, 0, 0, base, 0, 0, 0);
-  d = decode_spec(op);
+  d = decode(op);
   if (elem_va(op, d, idx, 5, 3) != base + 64'd4 * (5 * 4 + 3)) fail("model: unit-stride segment");
   op = mk_list(0, 1, 8, 64, 8, 0, 8, 0, 1, 0, 0, base, 0, 0, 0);
-  d = decode_spec(op);
+  d = decode(op);
   idx[0][7:0] = 8'hF0;
   if (elem_va(op, d, idx, 0, 0) != base + 64'd240) fail("model: 8-bit index is zero-extended");
   op = mk_list(0, 1, 64, 64, 8, 1, 8, 0, 1, 0, 0, base, 0, 0, 0);
-  d = decode_spec(op);
+  d = decode(op);
   idx[0][127:64] = -64'd64;
   if (elem_va(op, d, idx, 1, 1) != base - 64'd64 + 64'd8) fail("model: 64-bit index wraps");
   idx[0] = '0;
@@ -2144,7 +2120,7 @@ task automatic test_ref_model_list();
   // Fault binding: a field on an unmapped page, a masked-off element before it
   map_page((base >> 12) + 1, 0, 0, 0, 0, 0);
   op = mk_list(0, 2, 64, 64, 8, 1, 8, 0, 0, 0, 0, base + 64'd4096 - 64'd40, 64'd16, 0, 0);
-  d = decode_spec(op);
+  d = decode(op);
   mask = '1;
   mask[2] = 0;
   c = expect_cpl(op, d, mask, idx);
@@ -2157,7 +2133,7 @@ task automatic test_ref_model_list();
   op.umop = UMOP_FOF;
   op.mop = 0;
   op.base = base + 64'd4096 - 64'd48;
-  d = decode_spec(op);
+  d = decode(op);
   c = expect_cpl(op, d, mask, idx);
   if (c.trap || !c.vl_valid || c.vl != 3) fail($sformatf(
           "model: fault-only-first segment load gives %s, expected vl 3", cpl_str(c)));
@@ -2166,7 +2142,7 @@ task automatic test_ref_model_list();
   // Restore: a trapping indexed load keeps the old values from the trap on
   op = mk_list(0, 1, 64, 64, 8, 0, 8, 0, 1, 1, 1, base, 0, 0, 0);
   op.avd = 8;
-  d = decode_spec(op);
+  d = decode(op);
   for (int i = 0; i < 8; i++) idx[0][i*64+:64] = longint'(i * 8);
   c = '{default: 0};
   c.trap = 1;
@@ -2188,7 +2164,7 @@ task automatic test_ref_model_list();
 
   // Stores: elements on one byte leave the highest one, each value is owed in order
   op = mk_list(1, 3, 64, 64, 8, 0, 4, 0, 1, 0, 0, base, 0, 0, 0);
-  d = decode_spec(op);
+  d = decode(op);
   idx[0] = '0;
   idx[0][64+:64] = 64'd64;
   for (int r = 0; r < 8; r++) data[r] = random_vreg();

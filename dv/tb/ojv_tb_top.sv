@@ -262,7 +262,6 @@ module ojv_tb_top;
     longint unsigned commit_at;
     cpl_t expected;
     cpl_t got;
-    dec_t cd;
     bit renamed;
     int arch_block;
     int new_block;
@@ -598,7 +597,7 @@ module ojv_tb_top;
     drop_ownership(idx);
     if (rob[idx].op.store) snapshot_pages(idx);
     if (rob[idx].renamed)
-      for (int r = 0; r < rob[idx].cd.group_regs; r++) reg_ready_at[rob[idx].op.vd+r] = now + 1;
+      for (int r = 0; r < rob[idx].d.group_regs; r++) reg_ready_at[rob[idx].op.vd+r] = now + 1;
     release_sources(idx, "completion");
   endfunction
 
@@ -719,7 +718,7 @@ module ojv_tb_top;
       gather_arch(e.op.avd, e.d.group_regs, data);
       apply_store(e.op, e.d, e.expected.trap ? e.expected.vstart : e.d.evl, mask, idx, data, $time,
                   e.seq);
-    end else if (!e.op.store && e.op.raw && e.cd.legal && !e.cd.noop) begin
+    end else if (!e.op.store && e.op.raw && e.d.legal && !e.d.noop) begin
       // Raw loads: sources and the old value are the physical registers
       mask = vrf[e.op.vmask];
       for (int r = 0; r < 8; r++) begin
@@ -728,7 +727,7 @@ module ojv_tb_top;
       end
       err = check_load(e.op, e.d, e.expected, mask, idx, e.snap, e.snap, act, newv);
       if (err != "") fail($sformatf("load result: tag %0d %s: %s", e.tag, op_str(e.op), err));
-      for (int r = 0; r < e.cd.group_regs; r++) reg_ready_at[e.op.vd+r] = now + 1;
+      for (int r = 0; r < e.d.group_regs; r++) reg_ready_at[e.op.vd+r] = now + 1;
     end
     unpin_checked_pages(e.seq, saved);
     tag_free.push_front(e.tag);
@@ -740,8 +739,8 @@ module ojv_tb_top;
   // Undo one op, youngest first; returns the template for a later re-dispatch
   function automatic void undo(int idx);
     entry_t e = rob[idx];
-    if (e.op.raw && !e.op.store && e.cd.legal && !e.cd.noop)
-      for (int r = 0; r < e.cd.group_regs; r++) reg_ready_at[e.op.vd+r] = now + 1;
+    if (e.op.raw && !e.op.store && e.d.legal && !e.d.noop)
+      for (int r = 0; r < e.d.group_regs; r++) reg_ready_at[e.op.vd+r] = now + 1;
     if (e.renamed) begin
       block_map[e.arch_block] = e.old_block;
       block_release(e.new_block, $sformatf("destination of killed tag %0d", e.tag), 1);
@@ -820,29 +819,25 @@ module ojv_tb_top;
     ab  = op.avd / 8;
     e.d = decode(e.op);
 
-    // The register contract follows the specification's decode, also for
-    // kinds this release completes as illegal
-    e.cd = decode_spec(e.op);
-
     // Sources
-    if (e.cd.legal && !e.cd.noop) begin
+    if (e.d.legal && !e.d.noop) begin
       if (!op.vm) src[e.op.vmask/8] = 1;
-      if (e.cd.indexed) src[e.op.vs2/8] = 1;
+      if (e.d.indexed) src[e.op.vs2/8] = 1;
       if (op.store) src[e.op.vd/8] = 1;
       if (!break_contract) begin
         if (!op.vm && !reg_ready(e.op.vmask)) return 0;
-        for (int r = 0; r < e.cd.idx_regs; r++) if (!reg_ready(e.op.vs2 + r)) return 0;
+        for (int r = 0; r < e.d.idx_regs; r++) if (!reg_ready(e.op.vs2 + r)) return 0;
         if (op.store)
-          for (int r = 0; r < e.cd.group_regs; r++) if (!reg_ready(e.op.vd + r)) return 0;
+          for (int r = 0; r < e.d.group_regs; r++) if (!reg_ready(e.op.vd + r)) return 0;
       end
     end
 
     // Raw loads name their destination; it must be free of live loads, and it
     // stays busy until commit so that the result can be checked there
-    if (op.raw && !op.store && e.cd.legal && !e.cd.noop) begin
+    if (op.raw && !op.store && e.d.legal && !e.d.noop) begin
       if (!break_contract)
-        for (int r = 0; r < e.cd.group_regs; r++) if (!reg_ready(e.op.vd + r)) return 0;
-      for (int r = 0; r < e.cd.group_regs; r++) reg_ready_at[e.op.vd+r] = 64'hFFFF_FFFF_FFFF_FFFF;
+        for (int r = 0; r < e.d.group_regs; r++) if (!reg_ready(e.op.vd + r)) return 0;
+      for (int r = 0; r < e.d.group_regs; r++) reg_ready_at[e.op.vd+r] = 64'hFFFF_FFFF_FFFF_FFFF;
       src[e.op.vd/8] = 1;
       for (int r = 0; r < 8; r++) e.snap[r] = (e.op.vd + r < NUM_PREGS) ? vrf[e.op.vd+r] : '0;
     end
@@ -853,15 +848,15 @@ module ojv_tb_top;
       slots = e.d.rpf * VLENB / ((e.d.ebytes == 0) ? 1 : e.d.ebytes);
       needs_old = !e.d.legal || e.d.noop || op.vstart > 0 || (!op.vm && !op.vtype[7]) ||
           (!e.d.whole && !e.d.mask_op && !op.vtype[6] && e.d.evl < slots) || e.d.nfields > 1 ||
-          e.cd.indexed;
+          e.d.indexed;
       for (int k = 0; k < 8; k++) begin
-        bit in_group = (k >= op.avd % 8) && (k < op.avd % 8 + e.cd.group_regs);
+        bit in_group = (k >= op.avd % 8) && (k < op.avd % 8 + e.d.group_regs);
         if ((needs_old || !in_group) && !reg_ready(block_map[ab] * 8 + k)) return 0;
       end
       nb = block_alloc();
       if (nb < 0) return 0;
       for (int k = 0; k < 8; k++) begin
-        bit in_group = (k >= op.avd % 8) && (k < op.avd % 8 + e.cd.group_regs);
+        bit in_group = (k >= op.avd % 8) && (k < op.avd % 8 + e.d.group_regs);
         vrf[nb*8+k] = (needs_old || !in_group) ? vrf[block_map[ab]*8+k] : random_vreg();
         reg_ready_at[nb*8+k] = in_group ? 64'hFFFF_FFFF_FFFF_FFFF : 0;
       end
@@ -873,11 +868,10 @@ module ojv_tb_top;
       e.op.vd = nb * 8 + op.avd % 8;
       block_map[ab] = nb;
       block_refs[nb] = 1;
-      e.d  = decode(e.op);
-      e.cd = decode_spec(e.op);
+      e.d = decode(e.op);
       for (int r = 0; r < 8; r++) e.snap[r] = (e.op.vd + r < NUM_PREGS) ? vrf[e.op.vd+r] : '0;
-      if (!e.cd.legal || e.cd.noop || e.cd.group_regs == 0)
-        for (int r = 0; r < e.cd.group_regs; r++) reg_ready_at[e.op.vd+r] = 0;
+      if (!e.d.legal || e.d.noop || e.d.group_regs == 0)
+        for (int r = 0; r < e.d.group_regs; r++) reg_ready_at[e.op.vd+r] = 0;
     end
 
     for (int b = 0; b < NUM_BLOCKS; b++) if (src[b]) block_refs[b]++;
@@ -1017,6 +1011,7 @@ module ojv_tb_top;
       ref_mem[pa] = line[pa[5:0]*8+:8];
     end
     pending.delete();
+    pend_reach.delete();
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -1200,12 +1195,15 @@ module ojv_tb_top;
     int mismatches = 0;
     if (!u_axi.idle()) fail("end: AXI reads or writes still outstanding after the fence");
     if (u_tlb.requests.size() != 0) fail("end: TLB requests outstanding after the fence");
-    foreach (pending[pa])
+    foreach (pending[pa]) begin
+      // A write of a last value that an earlier element shares may have been the last one
+      if (pend_reach.exists(pa) && pend_reach[pa][$] == pending[pa].size()) continue;
       fail($sformatf(
            "end: committed store byte %h (value %02h) never written over AXI",
            pa,
            pending[pa][0].value
            ));
+    end
     foreach (ref_mem[pa]) begin
       bit [511:0] line;
       if (wr_err.exists(pa >> 6)) continue;
