@@ -39,7 +39,7 @@ No point is excluded. An exclusion goes in ``dv/coverage_waivers.txt``, one per 
 Results
 -------
 
-The figures below come from one ``make coverage`` run on 8 cores, after the element engine and the list-store logic landed. It merged 133 runs, the passing top-level runs of ``dv/tests/list.txt`` and the five unit testbenches; the known issues were left out. The step took 359 s in all, builds included. The list-store logic of ``ojv_xlat_plist``, ``ojv_xlat`` and ``ojv_ord`` is reached by no run, because ``ojv_disp`` does not perform list stores yet, which accounts for most of the missed points.
+The figures below come from one ``make coverage`` run on 8 cores, after the element engine and the list-store logic landed. It merged 133 runs, the passing top-level runs of ``dv/tests/list.txt`` and the five unit testbenches; the known issues were left out. The step took 359 s in all, builds included. The list-store logic of ``ojv_xlat_plist``, ``ojv_xlat`` and ``ojv_ord`` was reached by no run, because ``ojv_disp`` did not perform list stores then, which accounts for most of the missed points. List stores are performed now, and ``make coverage`` has not been run since.
 
 .. list-table::
    :header-rows: 1

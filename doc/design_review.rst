@@ -24,7 +24,7 @@ First review
      - An older gather's index read and a younger masked store's mask capture use VRF port A in one cycle; the data comes back with no owner. A store also wrote two images per cycle into one array.
      - data corruption
      - One port-A arbiter in the AGU with a two-cycle owner pipe. Index and mask images live in their own array, data slots in another, one write per cycle each.
-     - Masked loads and masked stores in the random tests meet on port A, counted by the AGU checker's contention cover point (``make coverage``). ``porta_contention`` and ``random_scatter`` mix gathers with masked stores and scatters; they are known issues until those kinds are built.
+     - Masked loads and masked stores in the random tests meet on port A, counted by the AGU checker's contention cover point (``make coverage``). ``porta_contention`` and ``random_scatter`` mix gathers with masked stores and scatters, passing.
    * - R3
      - Virtual pages 0x10000 and 0x50000 map one frame. A ``vse64`` to the first and a younger ``vle64`` from the second have disjoint virtual ranges, so the load read stale bytes.
      - wrong result
@@ -34,7 +34,7 @@ First review
      - A store trapped at element 0, or with an all-zero mask, sends no write and so gets no B. It kept its op-table entry and slots and later loads hung.
      - deadlock
      - A store leaves the op table when its perform pass has ended and it has no write in flight, and its slots are freed at pass end at the latest.
-     - top-level test ``store_nothing`` (stores trapped at their first element and all-masked stores, each followed by a load and a store to the same bytes); the scatter form ``scatter_nothing`` is a known issue until scatters are built
+     - top-level test ``store_nothing`` (stores trapped at their first element and all-masked stores, each followed by a load and a store to the same bytes); the scatter form ``scatter_nothing`` likewise
    * - R5
      - An LMUL-8 ``vle64`` stream at base 64m + 8 took two VRF writes per line; ``vse64`` at that base held op k+1's first line for op k's B on the shared line.
      - target missed
@@ -54,7 +54,7 @@ First review
      - A load fills the page cache for a read-only page, and a younger store hits that entry and writes without a permission check.
      - data corruption
      - Each page-cache entry records whether a store request filled it; a store lookup hits only such an entry.
-     - top-level test ``ro_store``; the scatter form ``ro_scatter`` is a known issue until scatters are built
+     - top-level tests ``ro_store`` and, for scatters, ``ro_scatter``
    * - R9
      - A random gather needs about 0.82 TLB requests per cycle. With credits returned a cycle late, a 4-cycle TLB gives only 0.80.
      - target missed (minor)
@@ -86,13 +86,13 @@ Second review
    * - S3
      - A committed strided store is translated again at perform time; after an eviction and a page-table change the new walk faults or returns another frame.
      - data corruption
-     - A store never translates again after its check. Contiguous stores keep their two physical pages in ord. Strided and indexed stores will keep the pages found by their check pass in a page list reserved per store.
-     - top-level test ``store_remap_before_perform`` for contiguous stores; the strided form ``strided_store_remap`` is a known issue until strided stores are built
+     - A store never translates again after its check. Contiguous stores keep their two physical pages in ord. Strided, indexed and segment stores keep the pages found by their check pass in a page list reserved per store.
+     - top-level tests ``store_remap_before_perform`` for contiguous stores and ``strided_store_remap`` for strided stores
    * - S4
      - An ordered indexed store writes data to line A and a flag to line B; the two writes have different AXI IDs and may be performed in either order.
      - ordering
      - For ordered indexed ops each line is issued only after the previous line's R or B has arrived.
-     - ``ordered_gather_no_overtake`` (first R held, each AR after the R before), passing, and the rtrk unit tests ``ordered_chain`` and ``ordered_kill`` and the ``life`` proof on the read side; ``ordered_scatter_b_wait`` (first B held, each AW after the B before) is a known issue until scatters are built
+     - ``ordered_gather_no_overtake`` (first R held, each AR after the R before), passing, and the rtrk unit tests ``ordered_chain`` and ``ordered_kill`` and the ``life`` proof on the read side; ``ordered_scatter_b_wait`` (first B held, each AW after the B before) on the write side, passing
    * - S5
      - A killed load's TLB request is still outstanding when a fence is accepted; the late reply refills the page cache with a translation from before the fence.
      - data corruption

@@ -34,14 +34,13 @@ This release performs:
 
 - unit-stride loads and stores (nf = 1), including fault-only-first loads;
 - strided loads, indexed loads (unordered and ordered, 8- to 64-bit indices) and segment loads of all three addressing modes (2 to 8 fields), including fault-only-first segment loads and the restore of the destination above the trap element of a trapping indexed load;
+- strided stores, indexed stores (unordered and ordered) and segment stores of all three addressing modes, checked against the TLB before commit and performed after commit on the pages of that check;
 - whole-register loads and stores (1, 2, 4 and 8 registers) and mask loads and stores;
 - masked and unmasked ops, tail and mask agnostic (all ones) and undisturbed, vstart > 0, misaligned bases and elements, ops crossing a page;
 - precise page faults and access faults from the TLB, and access faults from AXI read errors, at the lowest active element;
 - kill by tag with read drain, tag reuse after a kill, and commit gating of stores;
 - load holds behind older stores on overlapping physical ranges (aliases included);
 - the APB register map with the error log and the interrupt for AXI write errors.
-
-Strided, indexed and segment stores are decoded but complete as illegal instructions in this release (see Known issues).
 
 ## Build and test
 
@@ -102,8 +101,8 @@ The synthesized netlist has no placement or wire parasitics, so these slacks are
 
 ## Known issues
 
-- Strided, indexed and segment stores are not performed: `ojv_disp` completes them as illegal instructions. Their check pass, page list (`ojv_xlat_plist`), perform pass and piece assembly are in the RTL and were run in a build with them enabled, where `indexed_store` seed 1 and both `random_scatter` seeds still failed on write data (a store byte written by a younger store before the older store's own write, a wrong byte, and a committed byte never written). Until that is found, the store tests are listed in `dv/tests/known_issues.txt`, and the list-store logic in `ojv_ord`, `ojv_xlat`, `ojv_agu_elem` and `ojv_st` is reached by no test of the suite.
 - The read watchdog, the write watchdog, SECDED on the reassembly and store buffers, and the corrected-error counters are not built. The tests `read_timeout` and `late_fault_after_timeout` fail for this reason and are listed in `dv/tests/known_issues.txt`, and `pm_g1_ordered_timeout_next_ar` needs the read watchdog as well.
+- Seed 30 of `random` and `random_faults`, which the suite does not run, fails in the testbench: the random generator turns a two-register whole-register store at v30 into a strided segment store of four registers, whose group runs past v31 into another renamed block. The design reads the registers the op names. Seeds 1 to 29 of both pass.
 - The formal proofs are bounded (depths 12 to 26 at VLEN 128, four read IDs and four tags) and cover only the read tracker and writeback.
 - Coverage counts Verilator's line and branch points; continuous assignments without `?:` (most of the decode in `ojv_disp`) carry no point, and expression and toggle coverage are not collected.
 - Spike is not served by this machine's package registries, so the Spike co-simulation of the requirements is not built; the nearest served ISS with RVV has not been set up either.
