@@ -832,6 +832,11 @@ package ojv_ref_pkg;
           end
         endcase
         op.stride = {$urandom(), $urandom()};
+
+        // A mutation that is legal after all (a list or segment form of the
+        // op) keeps its group inside v0 to v31, as vector issue would
+        d = decode(op);
+        if (d.legal && op.avd + d.group_regs > 32) op.avd = 24;
       end
       return op;
     endfunction
