@@ -191,3 +191,48 @@ Later changes
      - none
      - adopted, to take ``s_kill_tag`` off the grant and off the completion queue pops (``make synth``)
      - ``kill_meets_completion``, ``random_kills``, ``pm_g9_list_beat_in_kill_window``
+
+Error handling
+--------------
+
+The SECDED, watchdog and error-log rules were worked through against the requirements and the write model (doc/protocol_model.rst, write model) before their RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E1
+     - A write times out and its tracker entry is freed at the timeout. A later write with a common strobed byte to the same line then goes out while the timed-out one is still in flight, and AXI may apply them in either order; with the ID freed as well, the entry's ID is reused before its B.
+     - data corruption
+     - The entry keeps its line, strobes and ID until the late B; only the store's count of writes in flight drops at the timeout.
+     - ``pm_w1_timeout_holds_overlap`` (cases W1 and W2 of the write model)
+   * - E2
+     - A store counts a timed-out write until its late B, or the fence waits for every tracker entry. When the B never comes, the store never leaves the op table and every later fence waits for ever.
+     - deadlock
+     - The count drops at the timeout, and a timed-out read or write no longer holds the fence.
+     - ``pm_w3_timeout_b_never``, ``fence_after_timeout`` (cases W3 and W5)
+   * - E3
+     - A late B with SLVERR after a timeout is logged a second time.
+     - wrong result
+     - A late B only frees its entry.
+     - ``pm_w4_late_error_b`` (case W4)
+   * - E4
+     - A line suppressed for a double-bit error in a data slot is counted as a write in flight, so its store never leaves.
+     - deadlock
+     - A suppressed line sends no AW, takes no tracker entry and is counted as assembled.
+     - ``pm_w6_suppressed_line_leaves``, ``ecc_sd`` (case W6)
+   * - E5
+     - A read timeout clears the ordered-read flag, so the next line of an ordered gather is read before the timed-out one returns.
+     - ordering
+     - The flag is cleared only by the late beat.
+     - ``pm_g1_ordered_timeout_next_ar``
+   * - E6
+     - A double-bit error in a scatter's index image is found in its perform pass, after commit, although the check pass read the same image before commit.
+     - imprecise where a precise trap was possible
+     - The check pass traps with cause 19 at the lowest poisoned element; a perform pass drops poisoned elements and logs cause 5.
+     - ``ecc_oi_scatter``, ``ecc_oi_mask``, the agu_elem unit testbench
