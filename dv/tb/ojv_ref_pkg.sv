@@ -33,9 +33,9 @@ package ojv_ref_pkg;
   int unsigned seed = 1;
   bit failed = 0;
 
-  // Strided, indexed and segment stores are not built in this release. Tests
-  // of those kinds clear this and expect what the specification gives.
-  bit only_built_kinds = 1;
+  // Set, the model expects strided, indexed and segment stores to complete as
+  // illegal, as a build without them does
+  bit only_built_kinds = 0;
 
   function automatic void fail(string msg);
     if (!failed) begin
@@ -62,12 +62,15 @@ package ojv_ref_pkg;
 
   // One byte a committed store still owes AXI. A store whose elements write one
   // byte several times owes every value in element order; writes may skip the
-  // earlier ones (merged in one line) but never the last.
+  // earlier ones (merged in one line) but never the last. Two elements may
+  // carry one value, so a write can match several entries; maybe marks every
+  // entry the byte may hold now, and the store is done once its last has it.
   typedef struct {
     byte unsigned value;
     longint unsigned committed_at;
     int seq;
     bit last;
+    bit maybe;
   } pend_t;
 
   // Micro-op as the core dispatches it
@@ -559,9 +562,63 @@ package ojv_ref_pkg;
           p.committed_at = now;
           p.seq = seq;
           p.last = k == image[a].size() - 1;
+          p.maybe = 0;
           pending[a].push_back(p);
         end
       end
+    endfunction
+
+    // AXI write of value v to byte pa at time at: the oldest store that owes
+    // the byte takes it, or a younger one once the oldest may be done.
+    // Returns "" or the error.
+    static function string take_write(longint unsigned pa, byte unsigned v, longint unsigned at);
+      forever begin
+        int run = 0;
+        int first = -1;
+        int hits = 0;
+        if (!pending.exists(pa) || pending[pa].size() == 0)
+          return $sformatf(
+              "strobe on byte %h that no committed store still has to write (data %02h)", pa, v
+          );
+        while (run < pending[pa].size() && pending[pa][run].seq == pending[pa][0].seq) run++;
+        for (int j = run - 1; j >= 0; j--) if (pending[pa][j].maybe) first = j;
+        for (int j = first + 1; j < run; j++) if (pending[pa][j].value == v) hits++;
+        if (hits != 0) begin
+          if (pending[pa][0].committed_at >= at)
+            return $sformatf("byte %h written before its store committed", pa);
+          for (int j = 0; j < run; j++)
+          pending[pa][j].maybe = j > first && pending[pa][j].value == v;
+          while (!pending[pa][0].maybe) void'(pending[pa].pop_front());
+          return "";
+        end
+        if (!pending[pa][run-1].maybe)
+          return $sformatf(
+              "byte %h written with %02h, expected %02h (store seq %0d)",
+              pa,
+              v,
+              pending[pa][first+1].value,
+              pending[pa][0].seq
+          );
+        repeat (run) void'(pending[pa].pop_front());
+        if (pending[pa].size() == 0) pending.delete(pa);
+      end
+    endfunction
+
+    // Whether a store has yet to write its last value of byte pa
+    static function bit owes(longint unsigned pa, output byte unsigned value);
+      int start = 0;
+      value = 0;
+      if (!pending.exists(pa)) return 0;
+      while (start < pending[pa].size()) begin
+        int next = start;
+        while (next < pending[pa].size() && pending[pa][next].seq == pending[pa][start].seq) next++;
+        if (!pending[pa][next-1].maybe) begin
+          value = pending[pa][next-1].value;
+          return 1;
+        end
+        start = next;
+      end
+      return 0;
     endfunction
 
     // Bytes a load op may write: group bytes from vstart on (for the VRF monitor)
@@ -663,6 +720,14 @@ package ojv_ref_pkg;
 
   function automatic bit is_prestart(op_t op, dec_t d, int r, int k);
     return ojv_ref::is_prestart(op, d, r, k);
+  endfunction
+
+  function automatic string take_write(longint unsigned pa, byte unsigned v, longint unsigned at);
+    return ojv_ref::take_write(pa, v, at);
+  endfunction
+
+  function automatic bit owes(longint unsigned pa, output byte unsigned value);
+    return ojv_ref::owes(pa, value);
   endfunction
 
   // Test-side op builders and memory map

@@ -177,34 +177,10 @@ module ojv_tb_axi (
              ));
     end
     for (int k = 0; k < 64; k++) begin
-      longint unsigned pa = (line << 6) + longint'(k);
-      pend_t p;
+      string err;
       if (!w.strb[k]) continue;
-      if (!pending.exists(pa) || pending[pa].size() == 0)
-        fail($sformatf(
-             "AXI: strobe on byte %h that no committed store still has to write (data %02h)",
-             pa,
-             w.data[k*8+:8]
-             ));
-      p = pending[pa][0];
-      if (p.committed_at >= w.at)
-        fail($sformatf("AXI: byte %h written before its store committed", pa));
-
-      // Values of lower elements of the same store may be skipped, never its last
-      while (p.value != w.data[k*8+:8] && !p.last) begin
-        void'(pending[pa].pop_front());
-        p = pending[pa][0];
-      end
-      if (p.value != w.data[k*8+:8])
-        fail($sformatf(
-             "AXI: byte %h written with %02h, expected %02h (store seq %0d)",
-             pa,
-             w.data[k*8+:8],
-             p.value,
-             p.seq
-             ));
-      void'(pending[pa].pop_front());
-      if (pending[pa].size() == 0) pending.delete(pa);
+      err = take_write((line << 6) + longint'(k), w.data[k*8+:8], w.at);
+      if (err != "") fail({"AXI: ", err});
     end
   endfunction
 

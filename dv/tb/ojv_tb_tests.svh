@@ -254,7 +254,7 @@ task automatic test_mask();
   end
 endtask
 
-// Every illegal rule, and the kinds this release does not perform
+// Every illegal rule
 task automatic test_illegal();
   op_t op;
   op_t list[$];
@@ -307,23 +307,6 @@ task automatic test_illegal();
   op.vs2 = 0;
   op.vmask = 0;
   list.push_back(op);
-
-  // Kinds not built: strided, indexed and unit-stride segment stores
-  for (int n = 0; n < 12; n++) begin
-    op = mk_op(1, UMOP_NORMAL, 16, 16, 8, 20, n % 3, 1, 0, 0, base, 8);
-    case (n % 4)
-      0: op.mop = 2;
-      1: op.mop = 1;
-      2: op.mop = 3;
-      default: begin
-        op.nf   = 3'($urandom_range(1, 7));
-        op.umop = (op.store || n % 8 < 4) ? 5'(UMOP_NORMAL) : 5'(UMOP_FOF);
-      end
-    endcase
-    op.stride = 64'd64;
-    op.avs2   = 16;
-    list.push_back(op);
-  end
 
   foreach (list[i]) begin
     if (decode(list[i]).legal && !list[i].raw) begin

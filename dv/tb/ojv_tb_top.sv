@@ -1200,12 +1200,11 @@ module ojv_tb_top;
     int mismatches = 0;
     if (!u_axi.idle()) fail("end: AXI reads or writes still outstanding after the fence");
     if (u_tlb.requests.size() != 0) fail("end: TLB requests outstanding after the fence");
-    foreach (pending[pa])
-      fail($sformatf(
-           "end: committed store byte %h (value %02h) never written over AXI",
-           pa,
-           pending[pa][0].value
-           ));
+    foreach (pending[pa]) begin
+      byte unsigned value;
+      if (owes(pa, value))
+        fail($sformatf("end: committed store byte %h (value %02h) never written over AXI", pa, value));
+    end
     foreach (ref_mem[pa]) begin
       bit [511:0] line;
       if (wr_err.exists(pa >> 6)) continue;
