@@ -14,7 +14,7 @@ Every top-level test checks, whatever its stimulus:
 - each load's destination group at commit, byte by byte, with the freedom the specification gives above a trap element;
 - that every byte of a live load's group is written at most once, that prestart bytes are never written, and that a killed load writes nothing from the cycle after its kill;
 - AXI rules: single 64-byte beats, no read ID reused before its beat, no write before the store's commit, strobes only on bytes the model writes, no two writes in flight with a common strobed byte of one line;
-- that every store byte reaches AXI once per element that writes it at most, in element order, and that the last write of a byte carries the highest element's value (a write may skip lower elements that one line merged, never the highest);
+- that every store byte reaches AXI once per element that writes it at most, in element order, and that the last write of a byte carries the highest element's value (a write may skip lower elements that one line merged, never the highest). Two elements can carry the same value for a byte, so the checker keeps every element that a write may stand for and counts a store as done once its highest element may have been written;
 - that a byte of a load's group is written twice only by the restore of a trapping indexed load, and only at or above its trap element, where the group must then hold the ``s_disp_vdold`` values;
 - the register contract of vector issue, asserted by the bound checker ``ojv_lsu_chk`` at the dispatch port: no op reads a register that a load in the LSU has yet to write, and no load writes a register that another op in the LSU has yet to read, that another load writes, or that an uncommitted load keeps as its old group;
 - the final memory against the model after the test has drained;
@@ -41,7 +41,7 @@ Tests
    * - ``whole_reg``, ``mask_ldst``
      - whole-register ops of 1, 2, 4 and 8 registers; ``vlm.v`` and ``vsm.v`` followed by ops masked by the loaded mask
    * - ``illegal``, ``noop``
-     - every legality rule and the kinds this release does not perform; ops with nothing to do
+     - every legality rule; ops with nothing to do
    * - ``store_load``, ``alias``
      - a store and a younger load of the same bytes, directly and through two virtual pages mapped to one frame
    * - ``ro_store``
@@ -69,7 +69,7 @@ Tests
    * - ``bresp_error``, ``apb_regs``
      - BRESP errors in the error log with the interrupt; register reset values and access rules
    * - ``random``, ``random_faults``, ``random_kills``, ``random_quick``
-     - random mixes of every built kind with backpressure, random TLB latency and misses, faults, read errors and kills, ten seeds each
+     - random mixes of every kind with backpressure, random TLB latency and misses, faults, read errors and kills, ten seeds each. Strided and indexed ops come from the share of odd encodings, with random strides and index registers, so most of them fault.
    * - ``reset_traffic``, ``reset_outputs``
      - reset in mid-traffic, then every port used in the first cycle after reset; outputs held low in reset
    * - ``perf_vle64_aligned``, ``perf_vle64_misaligned``, ``perf_vse64_aligned``, ``perf_vse64_misaligned``
@@ -82,7 +82,7 @@ Tests
 Strided, indexed and segment ops
 --------------------------------
 
-These tests set the reference model to the full decode of the Interface specification. The load tests pass. Strided, indexed and segment stores still complete as illegal instructions, so each store test below is listed in ``dv/tests/known_issues.txt`` with that reason. ``ref_model_list`` and the two expected failures run as before. Indices are set in the architectural registers v24 to v31 before the ops are dispatched, so the core model renames around them like any other source.
+The reference model decodes every op as the Interface specification does, so strided, indexed and segment stores are expected to be performed like any other op. Indices are set in the architectural registers v24 to v31 before the ops are dispatched, so the core model renames around them like any other source.
 
 .. list-table::
    :header-rows: 1
@@ -101,8 +101,8 @@ These tests set the reference model to the full decode of the Interface specific
      - a 64-bit gathered element straddles into an unmapped page; the trap binds to it (also when a lower masked-off element sits on that page), lower elements are loaded, and the group at and above it holds the old values
    * - ``gather_trap_vd_is_vs2``
      - ``vluxei`` and ``vloxei`` with vd equal to vs2 (64- and 32-bit) trap at element 3; the indices at and above 3 are restored, the page is mapped, and the op resumed from vstart 3 gives the values at the original indices (design review S2)
-   * - ``seg8_vstart``
-     - nf = 8 segment loads in every form resumed from a random nonzero vstart; prestart bytes are never written
+   * - ``seg8_vstart``, ``seg8_vstart_store``
+     - nf = 8 segment loads (stores) in every form resumed from a random nonzero vstart; prestart bytes are never written (never sent to AXI)
    * - ``kill_last_beat_reuse``
      - a two-line gather killed one cycle before, in and after the cycle of its last R beat; the killed tag is dispatched again within 6 cycles. A gather that commits before its kill is counted, and the test fails when more than 8 of its 24 rounds do.
    * - ``ordered_gather_no_overtake``
@@ -119,6 +119,14 @@ These tests set the reference model to the full decode of the Interface specific
      - a gather fills the page cache for a read-only page, and a scatter to it must fault (R8)
    * - ``strided_store_remap``
      - a completed strided store across two pages whose pages are remapped without a fence before its commit writes the frames of its check and asks the TLB nothing (S3)
+   * - ``alias_scatter``
+     - two virtual pages mapped to the same two frames. Unordered and ordered scatters, strided stores and scatters are followed at once by a gather, a strided load or an LMUL-8 ``vle64`` of the same bytes through the other pages, and the load must return the store's data. Indices of 8 to 64 bits, elements across lines and across the page boundary, masked and unmasked, commits delayed up to 20 cycles (R3)
+   * - ``scatter_dup_bytes``
+     - unordered scatters (also two-field segment scatters, sometimes from vstart > 0) whose 16 to 32 elements share five offsets over two lines, and strided stores with a stride of 0 or half an element, then a load of the same addresses. Store data bytes are all different, so memory names the element that wrote each byte, and the highest active element must win.
+   * - ``scatter_trap_partial``
+     - unordered, ordered, two-field segment and strided stores that trap at element e (1 to 15) on an unmapped, read-only or access-fault page. The store is committed. Elements below e are written, and no AW goes to a line that only elements at or above e write. Element e is often split across the page boundary, with its first piece on a line of the good page next to element e - 1, and masked rounds put a masked-off element below e on the faulting page.
+   * - ``scatter_kill``
+     - an older scatter waits uncommitted while a younger scatter, ordered scatter, strided store or segment scatter is killed 0 to 120 cycles after its dispatch (with a gather behind it), or after both have completed in the cycle the older store commits. No AW goes to a line that only the killed store writes, the older store performs, and a gather of the killed store's bytes reads memory without it.
    * - ``random_gather``, ``random_scatter``
      - 600 random ops each, three quarters strided, indexed and segment ops of every form and one quarter built kinds, under backpressure, random TLB latency and misses, faulting, access-fault and read-only pages, SLVERR and DECERR lines, held responses and kills; ``random_gather`` has loads only, ``random_scatter`` stores as well
    * - ``ordered_gather_kill_reuse``

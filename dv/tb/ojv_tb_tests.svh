@@ -1614,8 +1614,8 @@ task automatic test_kill_last_beat_reuse();
   if (missed > 8) fail($sformatf("%0d of 24 gathers committed before their kill", missed));
 endtask
 
-// nf = 8 segment loads resumed from a nonzero vstart, in every form
-task automatic test_seg8_vstart();
+// nf = 8 segment loads or stores resumed from a nonzero vstart, in every form
+task automatic test_seg8_vstart(bit store);
   int eews[4] = '{8, 16, 32, 64};
   longint unsigned values[$];
   list_models();
@@ -1633,7 +1633,7 @@ task automatic test_seg8_vstart();
     if (!mop[0] && eew > sew) lmul8 = 8 * sew / eew;
     vl = vlmax(sew, lmul8);
     if (vl > 48) vl = 48;
-    op = mk_list(0, mop, mop[0] ? 64 : eew, sew, lmul8, 7, vl, $urandom_range(1, vl - 1),
+    op = mk_list(store, mop, mop[0] ? 64 : eew, sew, lmul8, 7, vl, $urandom_range(1, vl - 1),
                  n % 3 != 0, $urandom_range(1), $urandom_range(1),
                  region_addr(PAGE * 3 + $urandom_range(PAGE)), longint'(8 * eew / 8 + n % 5), 8,
                  24);
@@ -2376,6 +2376,316 @@ task automatic test_gather_after_held_store();
   wr_hold.delete();
 endtask
 
+// ---------------------------------------------------------------------------
+// List stores: aliases, repeated bytes, partial traps and kills
+// ---------------------------------------------------------------------------
+
+// Lines that the performed elements of a store may write
+bit store_lines[longint unsigned];
+
+// Adds the physical lines of the active elements first to limit - 1 of a store,
+// with its sources taken from the architectural registers
+function automatic void add_store_lines(op_t op, int first, int limit);
+  dec_t d = decode_spec(op);
+  vreg_t idx[8];
+  gather_arch(op.avs2, d.idx_regs, idx);
+  for (int i = first; i < limit && i < d.evl; i++) begin
+    if (!elem_active(op, d, ref_arch[0], i)) continue;
+    for (int f = 0; f < d.nfields; f++) begin
+      longint unsigned va = elem_va(op, d, idx, i, f);
+      for (int b = 0; b < d.ebytes; b++) begin
+        longint unsigned pa;
+        if (translate(va + longint'(b), 1, pa) == TLB_OK) store_lines[pa>>6] = 1;
+      end
+    end
+  end
+endfunction
+
+// Every AW since the log was cleared goes to one of store_lines
+function automatic void check_aw_lines(string what);
+  foreach (u_axi.aw_log[n])
+    if (!store_lines.exists(u_axi.aw_log[n].line))
+      fail($sformatf("%s: AW of line %h at cycle %0d, which no performed element writes", what,
+                     u_axi.aw_log[n].line << 6, u_axi.aw_log[n].at));
+endfunction
+
+// Store data in which no two of the first 256 bytes are equal, so that a byte
+// in memory names the element that wrote it
+function automatic void set_unique_data(int first, int regs);
+  int start = $urandom_range(255);
+  for (int r = 0; r < regs; r++) begin
+    vreg_t v;
+    for (int k = 0; k < VLENB; k++) v[k*8+:8] = 8'(start + r * VLENB + k);
+    set_arch(first + r, v);
+  end
+endfunction
+
+// Expected completion of an op from the architectural sources (no op in flight)
+function automatic cpl_t arch_cpl(op_t op);
+  dec_t d = decode_spec(op);
+  vreg_t idx[8];
+  gather_arch(op.avs2, d.idx_regs, idx);
+  return expect_cpl(op, d, ref_arch[0], idx);
+endfunction
+
+// Design review R3, list form: a scatter or strided store through one virtual
+// page and a younger gather or load of the same bytes through another page
+// mapped to the same frame
+task automatic test_alias_scatter();
+  int eews[4] = '{8, 16, 32, 64};
+  longint unsigned va_a = REGION_VA + 2 * PAGE;
+  longint unsigned va_b = REGION_VA + 40 * PAGE;
+  list_models();
+  map_page(va_b >> 12, region_ppn(va_a >> 12));
+  map_page((va_b >> 12) + 1, region_ppn((va_a >> 12) + 1));
+  commit_max_delay = 20;
+  for (int n = 0; n < 32; n++) begin
+    int sew = eews[n%4];
+    int ebytes = sew / 8;
+    int ibytes = 1 << ((n / 4) % 4);
+    int form = (n / 2) % 4;
+    int vl = 16 << $urandom_range(1);
+    int lmul8 = vl * sew / 64;
+    bit vm = n % 3 != 0;
+    longint unsigned offset = longint'(64 * $urandom_range(8) + $urandom_range(7));
+    longint unsigned st_base = ((n % 2) ? va_b : va_a) + offset;
+    longint unsigned ld_base = ((n % 2) ? va_a : va_b) + offset;
+    int limit = (ibytes == 1) ? 255 - ebytes : ((form == 3) ? 448 : 2 * PAGE - 600);
+    longint unsigned stride = longint'(ebytes * $urandom_range(1, 6) + $urandom_range(3));
+    longint unsigned values[$];
+    op_t st, ld;
+    wait_ops_done();
+    for (int i = 0; i < 64; i++) begin
+      longint unsigned v = longint'($urandom_range(limit));
+      if (i % 8 == 1) v = v | 64'h3F;
+      if (i % 8 == 5 && ibytes > 1 && form != 3) v = longint'(PAGE) - offset - longint'(ebytes / 2);
+      values.push_back(v);
+    end
+    set_indices(24, ibytes, values);
+    for (int r = 8; r < 12; r++) set_arch(r, random_vreg());
+    set_arch(0, random_vreg());
+
+    case (form)
+      0, 1: begin
+        st = mk_list(1, 1 + 2 * form, ibytes * 8, sew, lmul8, 0, vl, 0, vm, 0, 0, st_base, 0, 8, 24);
+        ld = mk_list(0, 1 + 2 * form, ibytes * 8, sew, lmul8, 0, vl, 0, 1, $urandom_range(1), 0,
+                     ld_base, 0, 16, 24);
+      end
+      2: begin
+        st = mk_list(1, 2, sew, sew, lmul8, 0, vl, 0, vm, 0, 0, st_base, stride, 8, 24);
+        ld = mk_list(0, 2, sew, sew, lmul8, 0, vl, 0, 1, $urandom_range(1), 0, ld_base, stride, 16,
+                     24);
+      end
+      default: begin
+        st = mk_list(1, 1, ibytes * 8, sew, lmul8, 0, vl, 0, vm, 0, 0, st_base, 0, 8, 24);
+        ld = mk_op(0, UMOP_NORMAL, 64, 64, 64, 64, 0, 1, 0, 0, ld_base, 16);
+      end
+    endcase
+    if (!decode_spec(st).legal || !decode_spec(ld).legal)
+      fail($sformatf("tb: round %0d builds an illegal op: %s", n, op_str(st)));
+    push(st);
+    push(ld);
+
+    // A second gather through the store's own page
+    if (form == 0) push(mk_list(0, 1, ibytes * 8, sew, lmul8, 0, vl, 0, 1, 0, 0, st_base, 0, 20, 24));
+  end
+endtask
+
+// Unordered scatters and strided stores whose active elements write the same
+// bytes: memory keeps the highest element, and a load of the same addresses
+// reads it back
+task automatic test_scatter_dup_bytes();
+  int eews[4] = '{8, 16, 32, 64};
+  list_models();
+  for (int n = 0; n < 32; n++) begin
+    int sew = eews[n%4];
+    int ebytes = sew / 8;
+    int ibytes = 1 << ((n / 4) % 4);
+    int nf = (n % 8 >= 6) ? 1 : 0;
+    int mop = (n % 8 == 5) ? 2 : 1;
+    int vl = 256 / (ebytes * (nf + 1));
+    int lmul8;
+    longint unsigned stride = ((n / 8) % 2 || ebytes == 1) ? 64'd0 : longint'(ebytes / 2);
+    longint unsigned base = region_addr(PAGE * (2 + n % 8) + 64 * $urandom_range(20) +
+                                        $urandom_range(7));
+    longint unsigned pool[$];
+    longint unsigned values[$];
+    op_t st, ld;
+    if (vl > 32) vl = 32;
+    lmul8 = vl * sew / 64;
+    wait_ops_done();
+
+    // Five offsets over two lines, each used by several elements
+    for (int k = 0; k < 5; k++) pool.push_back(longint'($urandom_range(120)));
+    for (int i = 0; i < vl; i++) values.push_back(pool[$urandom_range(4)]);
+    set_indices(24, ibytes, values);
+    set_arch(0, random_vreg());
+
+    if (mop == 2) begin
+      st = mk_list(1, 2, sew, sew, lmul8, nf, vl, 0, n % 3 != 0, 0, 0, base, stride, 8, 24);
+      ld = mk_list(0, 2, sew, sew, lmul8, nf, vl, 0, 1, 0, 0, base, stride, 16, 24);
+    end else begin
+      st = mk_list(1, 1, ibytes * 8, sew, lmul8, nf, vl, 0, n % 3 != 0, 0, 0, base, 0, 8, 24);
+      ld = mk_list(0, 1, ibytes * 8, sew, lmul8, nf, vl, 0, 1, 0, 0, base, 0, 16, 24);
+    end
+    if (n % 5 == 4) st.vstart = $urandom_range(vl - 1);
+    if (!decode_spec(st).legal || decode_spec(st).group_regs > 4)
+      fail($sformatf("tb: round %0d builds an unsuitable op: %s", n, op_str(st)));
+    set_unique_data(8, decode_spec(st).group_regs);
+    push(st);
+    push(ld);
+  end
+endtask
+
+// A committed store that traps at element e writes its active elements below e
+// and no byte at or above e, also when element e is split across the page
+// boundary and its first piece shares a line with lower elements
+task automatic test_scatter_trap_partial();
+  int eews[4] = '{8, 16, 32, 64};
+  longint unsigned goods[3] = '{REGION_VA + 4 * PAGE, REGION_VA + 8 * PAGE, REGION_VA + 12 * PAGE};
+  list_models();
+  redispatch_percent = 100;
+  u_axi.log_events = 1;
+
+  // The page after each good page: unmapped, read-only, access fault
+  map_page((goods[0] >> 12) + 1, 0, 0, 0, 0, 0);
+  map_page((goods[1] >> 12) + 1, region_ppn((goods[1] >> 12) + 1), 1, 0);
+  map_page((goods[2] >> 12) + 1, region_ppn((goods[2] >> 12) + 1), 1, 1, 1);
+  for (int n = 0; n < 36; n++) begin
+    int kind = n % 3;
+    int form = (n / 3) % 4;
+    int sew = eews[(n / 2) % 4];
+    int ebytes = sew / 8;
+    int ibytes = 2 << $urandom_range(2);
+    int nf = (form == 2) ? 1 : 0;
+    int mop = (form == 3) ? 2 : 1 + 2 * (form % 2);
+    int vl = 16;
+    int lmul8 = vl * sew / 64;
+    int e = (n % 6 == 5) ? vl - 1 : $urandom_range(1, vl - 1);
+    bit split = (n / 12) != 1 && ebytes > 1;
+    bit vm = n % 4 < 2;
+    longint unsigned good = goods[kind];
+    longint unsigned base = good;
+    longint unsigned stride = longint'(40 + ebytes + $urandom_range(40));
+    longint unsigned values[$];
+    vreg_t mask = random_vreg();
+    op_t st, ld;
+    cpl_t c;
+    if (lmul8 < 1) lmul8 = 1;
+    wait_ops_done();
+    drain();
+
+    // Below e on the first lines of the good page; e at or across the boundary;
+    // above e on those lines, on lines no lower element writes, or past the boundary
+    for (int i = 0; i < vl; i++) begin
+      longint unsigned v;
+      if (i < e) v = longint'($urandom_range(255));
+      if (i == e - 1 && split) v = longint'(PAGE - 64 + $urandom_range(16));
+      if (i == e) begin
+        if (nf == 1) v = longint'(PAGE - ebytes - (split ? ebytes / 2 : 0));
+        else v = split ? longint'(PAGE - ebytes / 2) : longint'(PAGE + $urandom_range(200));
+      end else if (i > e) begin
+        case (i % 3)
+          0: v = longint'($urandom_range(255));
+          1: v = longint'(1024 + $urandom_range(1023));
+          default: v = longint'(PAGE + $urandom_range(200));
+        endcase
+      end
+      values.push_back(v);
+    end
+    mask[e] = 1;
+    if (!vm && mop != 2) begin
+      int j = $urandom_range(e - 1);
+      mask[j] = 0;
+      values[j] = PAGE + 8;
+    end
+    if (mop == 2) base = good + PAGE - longint'(split ? ebytes / 2 : 0) - longint'(e) * stride;
+    set_indices(24, ibytes, values);
+    set_arch(0, mask);
+    for (int r = 8; r < 12; r++) set_arch(r, random_vreg());
+
+    if (mop == 2) begin
+      st = mk_list(1, 2, sew, sew, lmul8, 0, vl, 0, vm, 0, 0, base, stride, 8, 24);
+      ld = mk_list(0, 2, sew, sew, lmul8, 0, vl, 0, 1, 0, 0, base, stride, 16, 24);
+    end else begin
+      st = mk_list(1, mop, ibytes * 8, sew, lmul8, nf, vl, 0, vm, 0, 0, base, 0, 8, 24);
+      ld = mk_list(0, 1, ibytes * 8, sew, lmul8, nf, vl, 0, 1, 0, 0, base, 0, 16, 24);
+    end
+    c = arch_cpl(st);
+    if (!c.trap || c.vstart != e)
+      fail($sformatf("tb: round %0d: the model gives %s for the store, expected a trap at %0d (%s)",
+                     n, cpl_str(c), e, op_str(st)));
+    store_lines.delete();
+    add_store_lines(st, 0, e);
+    u_axi.aw_log.delete();
+    push(st);
+    push(ld);
+    drain();
+    check_aw_lines($sformatf("round %0d, store trapped at element %0d", n, e));
+  end
+  u_axi.log_events = 0;
+endtask
+
+// An uncommitted store that is killed never reaches AXI, whether the kill
+// comes during its capture, after its completion, or in the cycle in which an
+// older store commits; the older store still performs
+task automatic test_scatter_kill();
+  int delays[8] = '{0, 1, 2, 4, 8, 16, 40, 120};
+  list_models();
+  redispatch_percent = 0;
+  u_axi.log_events = 1;
+  for (int n = 0; n < 32; n++) begin
+    longint unsigned base = region_addr(PAGE * (2 + n % 8) + 64 * $urandom_range(8));
+    longint unsigned other = base + ((n % 8 < 4) ? 64'd0 : 64'd2048);
+    longint unsigned values[$];
+    int kills_before = kills;
+    int waited = 0;
+    op_t older, younger;
+    wait_ops_done();
+    for (int i = 0; i < 16; i++) values.push_back(longint'($urandom_range(1000)));
+    set_indices(24, 8, values);
+    for (int r = 8; r < 16; r++) set_arch(r, random_vreg());
+    set_arch(0, random_vreg());
+    older = mk_list(1, 1 + 2 * (n % 2), 64, 64, 16, 0, 16, 0, 1, 0, 0, base, 0, 8, 24);
+    case ((n / 2) % 4)
+      0: younger = mk_list(1, 1, 64, 64, 16, 0, 16, 0, n % 3 != 0, 0, 0, other, 0, 12, 24);
+      1: younger = mk_list(1, 3, 64, 64, 16, 0, 16, 0, n % 3 != 0, 0, 0, other, 0, 12, 24);
+      2: younger = mk_list(1, 2, 64, 64, 16, 0, 16, 0, n % 3 != 0, 0, 0, other, 64'd24, 12, 24);
+      default: younger = mk_list(1, 1, 64, 64, 16, 1, 16, 0, n % 3 != 0, 0, 0, other, 0, 12, 24);
+    endcase
+    store_lines.delete();
+    add_store_lines(older, 0, 16);
+    u_axi.aw_log.delete();
+    commit_hold = 1;
+    push(older);
+    if (n % 2 == 0) begin
+      // Kill at a delay after dispatch, with a gather behind it
+      push(younger, delays[(n/2)%8]);
+      push(mk_list(0, 1, 64, 64, 16, 0, 16, 0, 1, 0, 0, other, 0, 16, 24));
+    end else begin
+      // Kill in the cycle the older store commits, both completed
+      push(younger);
+      while (!(rob.size() == 2 && rob[0].completed && rob[1].completed)) begin
+        @(posedge clk);
+        if (++waited > 3000) fail($sformatf("round %0d: the two stores did not complete", n));
+      end
+      kill_request_seq = rob[1].seq;
+      kill_request_at  = now;
+      commit_hold = 0;
+    end
+    waited = 0;
+    while (kills == kills_before) begin
+      @(posedge clk);
+      if (++waited > 3000) fail($sformatf("round %0d: the younger store was not killed", n));
+    end
+    commit_hold = 0;
+    push(mk_list(0, 1, 64, 64, 16, 0, 16, 0, 1, 0, 0, other, 0, 16, 24));
+    drain();
+    check_aw_lines($sformatf("round %0d, younger store killed", n));
+  end
+  u_axi.log_events = 0;
+endtask
+
 // Each test task has one call site, because Verilator inlines tasks at every call
 task automatic run_test(string name);
   int which = -1;
@@ -2446,7 +2756,7 @@ task automatic run_test(string name);
     "fof_last": {which, arg0} = {32'd32, 32'd1};
     "gather_straddle_fault": which = 33;
     "kill_last_beat_reuse": which = 34;
-    "seg8_vstart": which = 35;
+    "seg8_vstart": {which, arg0} = {32'd35, 32'd0};
     "ordered_scatter_dup_gather": which = 36;
     "gather_trap_vd_is_vs2": which = 37;
     "contract_violation_expected": {which, arg0} = {32'd38, 32'd0};
@@ -2478,6 +2788,11 @@ task automatic run_test(string name);
     "restore_kill_reuse": which = 52;
     "list_load_between_stores": which = 53;
     "gather_after_held_store": which = 54;
+    "seg8_vstart_store": {which, arg0} = {32'd35, 32'd1};
+    "alias_scatter": which = 70;
+    "scatter_dup_bytes": which = 71;
+    "scatter_trap_partial": which = 72;
+    "scatter_kill": which = 73;
     default: fail($sformatf("unknown test %s", name));
   endcase
   case (which)
@@ -2525,7 +2840,7 @@ task automatic run_test(string name);
     32: test_fof_list(arg0);
     33: test_gather_straddle_fault();
     34: test_kill_last_beat_reuse();
-    35: test_seg8_vstart();
+    35: test_seg8_vstart(arg0);
     36: test_ordered_scatter_dup_gather();
     37: test_gather_trap_vd_is_vs2();
     38: test_contract_violation(arg0);
@@ -2545,6 +2860,10 @@ task automatic run_test(string name);
     52: test_restore_kill_reuse();
     53: test_list_load_between_stores();
     54: test_gather_after_held_store();
+    70: test_alias_scatter();
+    71: test_scatter_dup_bytes();
+    72: test_scatter_trap_partial();
+    73: test_scatter_kill();
     default: test_perf(arg0, arg1);
   endcase
   drain();
