@@ -14,7 +14,7 @@ Every top-level test checks, whatever its stimulus:
 - each load's destination group at commit, byte by byte, with the freedom the specification gives above a trap element;
 - that every byte of a live load's group is written at most once, that prestart bytes are never written, and that a killed load writes nothing from the cycle after its kill;
 - AXI rules: single 64-byte beats, no read ID reused before its beat, no write before the store's commit, strobes only on bytes the model writes, no two writes in flight with a common strobed byte of one line;
-- that every store byte reaches AXI once per element that writes it at most, in element order, and that the last write of a byte carries the highest element's value (a write may skip lower elements that one line merged, never the highest). Two elements can carry the same value for a byte, so the checker keeps every element that a write may stand for and counts a store as done once its highest element may have been written;
+- that every store byte reaches AXI once per element that writes it at most, in element order, and that the last write of a byte carries the highest element's value (a write may skip lower elements that one line merged, never the highest). Two elements, or two stores, can carry the same value for a byte, so the checker keeps every owed value that a write may stand for, never passes over the last value of a store, and counts the byte as done once its last owed value may have been written. A write that is missing or doubled next to an equal owed value cannot be seen on that byte, only on the other bytes of its line;
 - that a byte of a load's group is written twice only by the restore of a trapping indexed load, and only at or above its trap element, where the group must then hold the ``s_disp_vdold`` values;
 - the register contract of vector issue, asserted by the bound checker ``ojv_lsu_chk`` at the dispatch port: no op reads a register that a load in the LSU has yet to write, and no load writes a register that another op in the LSU has yet to read, that another load writes, or that an uncommitted load keeps as its old group;
 - the final memory against the model after the test has drained;
@@ -128,7 +128,7 @@ The reference model decodes every op as the Interface specification does, so str
    * - ``scatter_kill``
      - an older scatter waits uncommitted while a younger scatter, ordered scatter, strided store or segment scatter is killed 0 to 120 cycles after its dispatch (with a gather behind it), or after both have completed in the cycle the older store commits. No AW goes to a line that only the killed store writes, the older store performs, and a gather of the killed store's bytes reads memory without it.
    * - ``random_gather``, ``random_scatter``
-     - 600 random ops each, three quarters strided, indexed and segment ops of every form and one quarter built kinds, under backpressure, random TLB latency and misses, faulting, access-fault and read-only pages, SLVERR and DECERR lines, held responses and kills; ``random_gather`` has loads only, ``random_scatter`` stores as well
+     - 600 random ops each, three quarters strided, indexed and segment ops of every form and one quarter unit-stride, whole-register and mask ops, under backpressure, random TLB latency and misses, faulting, access-fault and read-only pages, SLVERR and DECERR lines, held responses and kills; ``random_gather`` has loads only (four seeds), ``random_scatter`` stores as well (four seeds)
    * - ``ordered_gather_kill_reuse``
      - protocol model case G2: an ordered gather is killed while the beat of its first line is held; a new ordered gather on the same tag raises no AR before that beat (the ordered-read rule of the Unit interfaces) and completes with memory data
    * - ``gather_fault_with_fill``

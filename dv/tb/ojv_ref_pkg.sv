@@ -62,9 +62,10 @@ package ojv_ref_pkg;
 
   // One byte a committed store still owes AXI. A store whose elements write one
   // byte several times owes every value in element order; writes may skip the
-  // earlier ones (merged in one line) but never the last. Two elements may
-  // carry one value, so a write can match several entries; maybe marks every
-  // entry the byte may hold now, and the store is done once its last has it.
+  // earlier ones (merged in one line) but never the last. Two elements or two
+  // stores may carry one value, so a write can match several entries; maybe
+  // marks every entry the byte may hold now, and the byte is done once the
+  // last entry may be held.
   typedef struct {
     byte unsigned value;
     longint unsigned committed_at;
@@ -568,57 +569,59 @@ package ojv_ref_pkg;
       end
     endfunction
 
-    // AXI write of value v to byte pa at time at: the oldest store that owes
-    // the byte takes it, or a younger one once the oldest may be done.
-    // Returns "" or the error.
+    // AXI write of value v to byte pa at time at. Owed values may be skipped
+    // up to the last one of each store, which must be written, so the write
+    // can stand for any equal value that a possible position reaches without
+    // passing a store's last value. Returns "" or the error.
     static function string take_write(longint unsigned pa, byte unsigned v, longint unsigned at);
-      forever begin
-        int run = 0;
-        int first = -1;
-        int hits = 0;
-        if (!pending.exists(pa) || pending[pa].size() == 0)
+      bit fresh = 1;
+      bit reach;
+      bit early = 0;
+      bit hit[$];
+      int hits = 0;
+      int expect_at = -1;
+      if (!pending.exists(pa) || pending[pa].size() == 0)
+        return $sformatf(
+            "strobe on byte %h that no committed store still has to write (data %02h)", pa, v
+        );
+      foreach (pending[pa][j]) if (pending[pa][j].maybe) fresh = 0;
+      reach = fresh;
+      foreach (pending[pa][j]) begin
+        bit take = reach && pending[pa][j].value == v;
+        if (reach && expect_at < 0) expect_at = j;
+        if (take && pending[pa][j].committed_at >= at) begin
+          take  = 0;
+          early = 1;
+        end
+        hit.push_back(take);
+        hits += int'(take);
+        reach = (reach && !pending[pa][j].last) || pending[pa][j].maybe;
+      end
+      if (hits == 0) begin
+        if (early) return $sformatf("byte %h written before its store committed", pa);
+        if (expect_at < 0)
           return $sformatf(
               "strobe on byte %h that no committed store still has to write (data %02h)", pa, v
           );
-        while (run < pending[pa].size() && pending[pa][run].seq == pending[pa][0].seq) run++;
-        for (int j = run - 1; j >= 0; j--) if (pending[pa][j].maybe) first = j;
-        for (int j = first + 1; j < run; j++) if (pending[pa][j].value == v) hits++;
-        if (hits != 0) begin
-          if (pending[pa][0].committed_at >= at)
-            return $sformatf("byte %h written before its store committed", pa);
-          for (int j = 0; j < run; j++)
-          pending[pa][j].maybe = j > first && pending[pa][j].value == v;
-          while (!pending[pa][0].maybe) void'(pending[pa].pop_front());
-          return "";
-        end
-        if (!pending[pa][run-1].maybe)
-          return $sformatf(
-              "byte %h written with %02h, expected %02h (store seq %0d)",
-              pa,
-              v,
-              pending[pa][first+1].value,
-              pending[pa][0].seq
-          );
-        repeat (run) void'(pending[pa].pop_front());
-        if (pending[pa].size() == 0) pending.delete(pa);
+        return $sformatf(
+            "byte %h written with %02h, expected %02h (store seq %0d)",
+            pa,
+            v,
+            pending[pa][expect_at].value,
+            pending[pa][expect_at].seq
+        );
       end
+      foreach (hit[j]) pending[pa][j].maybe = hit[j];
+      while (!pending[pa][0].maybe) void'(pending[pa].pop_front());
+      return "";
     endfunction
 
     // Whether a store has yet to write its last value of byte pa
     static function bit owes(longint unsigned pa, output byte unsigned value);
-      int start = 0;
       value = 0;
-      if (!pending.exists(pa)) return 0;
-      while (start < pending[pa].size()) begin
-        int next = start;
-        while (next < pending[pa].size() && pending[pa][next].seq == pending[pa][start].seq) next++;
-        if (!pending[pa][next-1].maybe) begin
-          value = pending[pa][next-1].value;
-          return 1;
-        end
-        start = next;
-      end
-      return 0;
+      if (!pending.exists(pa) || pending[pa].size() == 0) return 0;
+      value = pending[pa][$].value;
+      return !pending[pa][$].maybe;
     endfunction
 
     // Bytes a load op may write: group bytes from vstart on (for the VRF monitor)
