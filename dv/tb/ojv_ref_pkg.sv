@@ -915,6 +915,14 @@ package ojv_ref_pkg;
           end
         endcase
         op.stride = {$urandom(), $urandom()};
+
+        // A changed encoding can be a legal op with a larger group, which
+        // must still fit in the architectural block of its destination
+        d = decode_spec(op);
+        if (d.legal && op.avd % 8 + d.group_regs > 8) begin
+          op.avd = op.avd & ~7;
+          if (!op.vm && !op.store && op.avd == 0) op.avd = 8;
+        end
       end
       return op;
     endfunction

@@ -102,7 +102,6 @@ The synthesized netlist has no placement or wire parasitics, so these slacks are
 ## Known issues
 
 - The read watchdog, the write watchdog, SECDED on the reassembly and store buffers, and the corrected-error counters are not built. The tests `read_timeout` and `late_fault_after_timeout` fail for this reason and are listed in `dv/tests/known_issues.txt`, and `pm_g1_ordered_timeout_next_ar` needs the read watchdog as well.
-- Seed 30 of `random` and `random_faults`, which the suite does not run, fails in the testbench: the random generator turns a two-register whole-register store at v30 into a strided segment store of four registers, whose group runs past v31 into another renamed block. The design reads the registers the op names. Seeds 1 to 29 of both pass.
 - The formal proofs are bounded (depths 12 to 26 at VLEN 128, four read IDs and four tags) and cover only the read tracker and writeback.
 - Coverage counts Verilator's line and branch points; continuous assignments without `?:` (most of the decode in `ojv_disp`) carry no point, and expression and toggle coverage are not collected.
 - Spike is not served by this machine's package registries, so the Spike co-simulation of the requirements is not built; the nearest served ISS with RVV has not been set up either.
