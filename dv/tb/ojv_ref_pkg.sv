@@ -33,6 +33,10 @@ package ojv_ref_pkg;
   int unsigned seed = 1;
   bit failed = 0;
 
+  // Set, the model expects strided, indexed and segment stores to complete as
+  // illegal, as a build without them does
+  bit only_built_kinds = 0;
+
   function automatic void fail(string msg);
     if (!failed) begin
       failed = 1;
@@ -58,12 +62,16 @@ package ojv_ref_pkg;
 
   // One byte a committed store still owes AXI. A store whose elements write one
   // byte several times owes every value in element order; writes may skip the
-  // earlier ones (merged in one line) but never the last.
+  // earlier ones (merged in one line) but never the last. Two elements or two
+  // stores may carry one value, so a write can match several entries; maybe
+  // marks every entry the byte may hold now, and the byte is done once the
+  // last entry may be held.
   typedef struct {
     byte unsigned value;
     longint unsigned committed_at;
     int seq;
     bit last;
+    bit maybe;
   } pend_t;
 
   // Micro-op as the core dispatches it
@@ -136,11 +144,6 @@ package ojv_ref_pkg;
 
   // Store bytes committed and not yet written over AXI, oldest first
   pend_t pending[longint unsigned][$];
-
-  // Positions in pending[pa] where the next write of pa may start, ascending,
-  // when that is not just the head. Two elements of one store can give a byte
-  // the same value, and a write of that value may be either of them.
-  int pend_reach[longint unsigned][$];
 
   // Model functions live in a class so that Verilator compiles each once
   class ojv_ref;
@@ -296,6 +299,7 @@ package ojv_ref_pkg;
         d.rpf = (emul8 > 8) ? emul8 / 8 : 1;
         d.group_regs = d.rpf * d.nfields;
         d.evl = op.vl;
+        if (only_built_kinds && op.store && (op.mop != 0 || op.nf != 0)) ok = 0;
       end
 
       if ((op.vd % d.rpf) != 0) ok = 0;
@@ -311,6 +315,17 @@ package ojv_ref_pkg;
         d.group_regs = 0;
         d.idx_regs   = 0;
       end
+      return d;
+    endfunction
+
+    // Decode of the specification, whatever this release performs; the core
+    // model keeps the register contract by it
+    static function dec_t decode_spec(op_t op);
+      dec_t d;
+      bit keep = only_built_kinds;
+      only_built_kinds = 0;
+      d = decode(op);
+      only_built_kinds = keep;
       return d;
     endfunction
 
@@ -548,9 +563,65 @@ package ojv_ref_pkg;
           p.committed_at = now;
           p.seq = seq;
           p.last = k == image[a].size() - 1;
+          p.maybe = 0;
           pending[a].push_back(p);
         end
       end
+    endfunction
+
+    // AXI write of value v to byte pa at time at. Owed values may be skipped
+    // up to the last one of each store, which must be written, so the write
+    // can stand for any equal value that a possible position reaches without
+    // passing a store's last value. Returns "" or the error.
+    static function string take_write(longint unsigned pa, byte unsigned v, longint unsigned at);
+      bit fresh = 1;
+      bit reach;
+      bit early = 0;
+      bit hit[$];
+      int hits = 0;
+      int expect_at = -1;
+      if (!pending.exists(pa) || pending[pa].size() == 0)
+        return $sformatf(
+            "strobe on byte %h that no committed store still has to write (data %02h)", pa, v
+        );
+      foreach (pending[pa][j]) if (pending[pa][j].maybe) fresh = 0;
+      reach = fresh;
+      foreach (pending[pa][j]) begin
+        bit take = reach && pending[pa][j].value == v;
+        if (reach && expect_at < 0) expect_at = j;
+        if (take && pending[pa][j].committed_at >= at) begin
+          take  = 0;
+          early = 1;
+        end
+        hit.push_back(take);
+        hits += int'(take);
+        reach = (reach && !pending[pa][j].last) || pending[pa][j].maybe;
+      end
+      if (hits == 0) begin
+        if (early) return $sformatf("byte %h written before its store committed", pa);
+        if (expect_at < 0)
+          return $sformatf(
+              "strobe on byte %h that no committed store still has to write (data %02h)", pa, v
+          );
+        return $sformatf(
+            "byte %h written with %02h, expected %02h (store seq %0d)",
+            pa,
+            v,
+            pending[pa][expect_at].value,
+            pending[pa][expect_at].seq
+        );
+      end
+      foreach (hit[j]) pending[pa][j].maybe = hit[j];
+      while (!pending[pa][0].maybe) void'(pending[pa].pop_front());
+      return "";
+    endfunction
+
+    // Whether a store has yet to write its last value of byte pa
+    static function bit owes(longint unsigned pa, output byte unsigned value);
+      value = 0;
+      if (!pending.exists(pa) || pending[pa].size() == 0) return 0;
+      value = pending[pa][$].value;
+      return !pending[pa][$].maybe;
     endfunction
 
     // Bytes a load op may write: group bytes from vstart on (for the VRF monitor)
@@ -601,6 +672,10 @@ package ojv_ref_pkg;
     return ojv_ref::decode(op);
   endfunction
 
+  function automatic dec_t decode_spec(op_t op);
+    return ojv_ref::decode_spec(op);
+  endfunction
+
   function automatic longint unsigned index_value(dec_t d, vreg_t idx[8], input int i);
     return ojv_ref::index_value(d, idx, i);
   endfunction
@@ -648,6 +723,14 @@ package ojv_ref_pkg;
 
   function automatic bit is_prestart(op_t op, dec_t d, int r, int k);
     return ojv_ref::is_prestart(op, d, r, k);
+  endfunction
+
+  function automatic string take_write(longint unsigned pa, byte unsigned v, longint unsigned at);
+    return ojv_ref::take_write(pa, v, at);
+  endfunction
+
+  function automatic bit owes(longint unsigned pa, output byte unsigned value);
+    return ojv_ref::owes(pa, value);
   endfunction
 
   // Test-side op builders and memory map
@@ -717,7 +800,7 @@ package ojv_ref_pkg;
     static function int vlmax(int sew, int lmul8);
       return lmul8 * 64 / sew;
     endfunction
-    // Random contiguous op, sometimes turned into an illegal or list op
+    // Random op drawn from the kinds this release performs, plus some illegal ones
     static function op_t random_op(longint unsigned region, int region_bytes, int illegal_percent);
       op_t op;
       int kind = $urandom_range(99);
@@ -810,7 +893,7 @@ package ojv_ref_pkg;
       endcase
       op.base = base;
 
-      // Illegal encodings and list ops with random operands
+      // Illegal encodings and unbuilt kinds
       if ($urandom_range(99) < illegal_percent) begin
         case ($urandom_range(
             7
@@ -833,10 +916,13 @@ package ojv_ref_pkg;
         endcase
         op.stride = {$urandom(), $urandom()};
 
-        // A mutation that is legal after all (a list or segment form of the
-        // op) keeps its group inside v0 to v31, as vector issue would
-        d = decode(op);
-        if (d.legal && op.avd + d.group_regs > 32) op.avd = 24;
+        // A changed encoding can be a legal op with a larger group, which
+        // must still fit in the architectural block of its destination
+        d = decode_spec(op);
+        if (d.legal && op.avd % 8 + d.group_regs > 8) begin
+          op.avd = op.avd & ~7;
+          if (!op.vm && !op.store && op.avd == 0) op.avd = 8;
+        end
       end
       return op;
     endfunction
@@ -882,7 +968,7 @@ package ojv_ref_pkg;
                      $urandom_range(1), $urandom_range(1), region, 0, 0, 24);
         op.vd = 8;
         op.vs2 = 24;
-        d = decode(op);
+        d = decode_spec(op);
         if (d.legal && d.group_regs <= 8 && d.idx_regs <= 8) break;
       end
       if (op.mop[0] && width_bytes(op.width) <= 2 && d.idx_regs <= 4) op.avs2 = 28;

@@ -180,49 +180,10 @@ module ojv_tb_axi (
              ));
     end
     for (int k = 0; k < 64; k++) begin
-      longint unsigned pa = (line << 6) + longint'(k);
-      int from[$];
-      int next[$];
-      int passed;
-      bit reach;
-      pend_t p;
+      string err;
       if (!w.strb[k]) continue;
-      if (!pending.exists(pa) || pending[pa].size() == 0)
-        fail($sformatf(
-             "AXI: strobe on byte %h that no committed store still has to write (data %02h)",
-             pa,
-             w.data[k*8+:8]
-             ));
-      p = pending[pa][0];
-      if (p.committed_at >= w.at)
-        fail($sformatf("AXI: byte %h written before its store committed", pa));
-
-      // Values of lower elements of the same store may be skipped, never its
-      // last. Every entry the write can stand for is kept as a position.
-      if (pend_reach.exists(pa)) from = pend_reach[pa];
-      else from.push_back(0);
-      reach = 0;
-      foreach (pending[pa][j]) begin
-        reach = reach || (j inside {from});
-        if (reach && pending[pa][j].value == w.data[k*8+:8]) next.push_back(j + 1);
-        reach = reach && !pending[pa][j].last;
-      end
-      if (next.size() == 0)
-        fail($sformatf(
-             "AXI: byte %h written with %02h, expected %02h (store seq %0d)",
-             pa,
-             w.data[k*8+:8],
-             p.value,
-             p.seq
-             ));
-
-      // Drop the entries that every position has passed
-      passed = next[0];
-      for (int j = 0; j < passed; j++) void'(pending[pa].pop_front());
-      foreach (next[j]) next[j] -= passed;
-      if (next.size() == 1) pend_reach.delete(pa);
-      else pend_reach[pa] = next;
-      if (pending[pa].size() == 0) pending.delete(pa);
+      err = take_write((line << 6) + longint'(k), w.data[k*8+:8], w.at);
+      if (err != "") fail({"AXI: ", err});
     end
   endfunction
 
