@@ -33,10 +33,6 @@ package ojv_ref_pkg;
   int unsigned seed = 1;
   bit failed = 0;
 
-  // Set, the model expects strided, indexed and segment stores to complete as
-  // illegal, as a build without them does
-  bit only_built_kinds = 0;
-
   function automatic void fail(string msg);
     if (!failed) begin
       failed = 1;
@@ -299,7 +295,6 @@ package ojv_ref_pkg;
         d.rpf = (emul8 > 8) ? emul8 / 8 : 1;
         d.group_regs = d.rpf * d.nfields;
         d.evl = op.vl;
-        if (only_built_kinds && op.store && (op.mop != 0 || op.nf != 0)) ok = 0;
       end
 
       if ((op.vd % d.rpf) != 0) ok = 0;
@@ -315,17 +310,6 @@ package ojv_ref_pkg;
         d.group_regs = 0;
         d.idx_regs   = 0;
       end
-      return d;
-    endfunction
-
-    // Decode of the specification, whatever this release performs; the core
-    // model keeps the register contract by it
-    static function dec_t decode_spec(op_t op);
-      dec_t d;
-      bit keep = only_built_kinds;
-      only_built_kinds = 0;
-      d = decode(op);
-      only_built_kinds = keep;
       return d;
     endfunction
 
@@ -672,10 +656,6 @@ package ojv_ref_pkg;
     return ojv_ref::decode(op);
   endfunction
 
-  function automatic dec_t decode_spec(op_t op);
-    return ojv_ref::decode_spec(op);
-  endfunction
-
   function automatic longint unsigned index_value(dec_t d, vreg_t idx[8], input int i);
     return ojv_ref::index_value(d, idx, i);
   endfunction
@@ -918,7 +898,7 @@ package ojv_ref_pkg;
 
         // A changed encoding can be a legal op with a larger group, which
         // must still fit in the architectural block of its destination
-        d = decode_spec(op);
+        d = decode(op);
         if (d.legal && op.avd % 8 + d.group_regs > 8) begin
           op.avd = op.avd & ~7;
           if (!op.vm && !op.store && op.avd == 0) op.avd = 8;
@@ -968,7 +948,7 @@ package ojv_ref_pkg;
                      $urandom_range(1), $urandom_range(1), region, 0, 0, 24);
         op.vd = 8;
         op.vs2 = 24;
-        d = decode_spec(op);
+        d = decode(op);
         if (d.legal && d.group_regs <= 8 && d.idx_regs <= 8) break;
       end
       if (op.mop[0] && width_bytes(op.width) <= 2 && d.idx_regs <= 4) op.avs2 = 28;

@@ -1478,7 +1478,6 @@ function automatic void fill_index_block(int limit);
 endfunction
 
 function automatic void list_models();
-  only_built_kinds = 0;
   map_region(REGION_VA, REGION_PAGES + 8);
   quick_models();
 endfunction
@@ -1532,7 +1531,7 @@ task automatic test_strided(bit store);
     if (vmax < vl) vl = vmax;
     op = mk_list(store, 2, eew, sew, lmul8, 0, vl, 0, n % 2 == 0, $urandom_range(1),
                  $urandom_range(1), base, stride, 0, 24);
-    op.avd = pick_list_avd(decode_spec(op).rpf, decode_spec(op).group_regs, !op.vm);
+    op.avd = pick_list_avd(decode(op).rpf, decode(op).group_regs, !op.vm);
     if (n % 16 == 15) begin
       wait_ops_done();
       set_arch(0, random_vreg());
@@ -1581,7 +1580,7 @@ task automatic test_indexed(bit store);
                      $urandom_range(1), base, 0, 0, 24);
         op.vd = 8;
         op.vs2 = 24;
-        d = decode_spec(op);
+        d = decode(op);
         if (d.legal && d.idx_regs <= 8 && d.group_regs <= 8) break;
       end
       op.vl = $urandom_range(3) ? vlmax(sew, lmul8) : $urandom_range(1, vlmax(sew, lmul8));
@@ -1618,7 +1617,7 @@ task automatic test_segment(bit store);
                    $urandom_range(1), region_addr(PAGE * 2 + $urandom_range(2 * PAGE)), 0, 0, 24);
       op.vd = 8;
       op.vs2 = 24;
-      d = decode_spec(op);
+      d = decode(op);
       if (d.legal && d.group_regs <= 8) break;
     end
     op.vl = $urandom_range(2) ? vlmax(sew, lmul8) : $urandom_range(1, vlmax(sew, lmul8));
@@ -1662,7 +1661,7 @@ task automatic test_fof_list(bit last);
       wait_ops_done();
       set_arch(0, random_vreg() | (512'h1 << (vl - 1)) | 512'h1);
     end
-    op.avd = pick_list_avd(decode_spec(op).rpf, decode_spec(op).group_regs, !op.vm);
+    op.avd = pick_list_avd(decode(op).rpf, decode(op).group_regs, !op.vm);
     push(op);
   end
 endtask
@@ -2073,7 +2072,6 @@ endtask
 // backpressure, held responses and TLB misses
 task automatic test_random_list(int ops, bit stores);
   longint unsigned alias_va = REGION_VA + longint'(REGION_PAGES * PAGE);
-  only_built_kinds = 0;
   map_region(REGION_VA, REGION_PAGES);
   stress_models();
   map_page(alias_va >> 12, region_ppn((REGION_VA >> 12) + 3));
@@ -2097,7 +2095,7 @@ task automatic test_random_list(int ops, bit stores);
       if (!stores) op.store = 0;
       if (op.umop == UMOP_FOF) op.store = 0;
       op.avd = op.avd % 24;
-      if (op.avd % 8 + decode_spec(op).group_regs > 8) op.avd = op.avd & ~7;
+      if (op.avd % 8 + decode(op).group_regs > 8) op.avd = op.avd & ~7;
       if (!op.vm && !op.store && op.avd == 0) op.avd = 8;
     end else op = random_list_op(REGION_VA, (REGION_PAGES + 2) * PAGE, stores);
     push(op);
@@ -2114,7 +2112,6 @@ task automatic test_perf_gather(int kind, int lmul8, bit masked, int tlb_latency
   real target = (kind == 0) ? 0.85 : 2.5;
   real figure;
   string name;
-  only_built_kinds = 0;
   map_region(REGION_VA, pages);
   u_axi.rd_min_latency = 60;
   u_axi.rd_max_latency = 60;
@@ -2223,46 +2220,39 @@ task automatic test_ref_model_list();
   longint unsigned base = REGION_VA + 64'h2000;
   longint unsigned pa;
   string err;
-  only_built_kinds = 0;
   map_region(REGION_VA, REGION_PAGES);
   for (int r = 0; r < 8; r++) idx[r] = '0;
 
   // Decode: EMUL, index EMUL and fields
   op = mk_list(0, 1, 64, 8, 8, 0, 8, 0, 1, 0, 0, base, 0, 0, 0);
-  d = decode_spec(op);
+  d = decode(op);
   if (!d.legal || d.idx_regs != 8 || d.group_regs != 1) fail("model: vluxei64 at SEW 8 LMUL 1");
   op = mk_list(0, 1, 64, 8, 16, 0, 8, 0, 1, 0, 0, base, 0, 0, 0);
-  if (decode_spec(op).legal) fail("model: vluxei64 at SEW 8 LMUL 2 has index EMUL 16");
+  if (decode(op).legal) fail("model: vluxei64 at SEW 8 LMUL 2 has index EMUL 16");
   op = mk_list(0, 2, 64, 8, 1, 7, 8, 0, 1, 0, 0, base, 0, 0, 0);
-  d = decode_spec(op);
+  d = decode(op);
   if (!d.legal || d.group_regs != 8 || d.rpf != 1) fail("model: vlsseg8e64 at SEW 8 LMUL 1/8");
   op = mk_list(0, 0, 16, 16, 16, 4, 8, 0, 1, 0, 0, base, 0, 0, 0);
-  if (decode_spec(op).legal) fail("model: vlseg5e16 at EMUL 2 needs 10 registers");
+  if (decode(op).legal) fail("model: vlseg5e16 at EMUL 2 needs 10 registers");
   op = mk_list(0, 3, 8, 32, 32, 1, 8, 0, 1, 0, 0, base, 0, 8, 0);
   op.vd = 8;
   op.vs2 = 1;
-  d = decode_spec(op);
+  d = decode(op);
   if (!d.legal || d.group_regs != 8 || d.idx_regs != 1) fail("model: vloxseg2ei8 at SEW 32 LMUL 4");
-  only_built_kinds = 1;
-  if (!decode(op).legal) fail("model: list loads are illegal while only built kinds are performed");
-  op.store = 1;
-  if (decode(op).legal) fail("model: list stores are legal while only built kinds are performed");
-  op.store = 0;
-  only_built_kinds = 0;
 
   // Addresses: negative stride, zero-extended and wrapping indices, segment order
   op = mk_list(0, 2, 16, 16, 8, 2, 8, 0, 1, 0, 0, base, -64'd10, 0, 0);
-  d = decode_spec(op);
+  d = decode(op);
   if (elem_va(op, d, idx, 2, 1) != base - 64'd20 + 64'd2) fail("model: strided segment address");
   op = mk_list(0, 0, 32, 32, 8, 3, 8, 0, 1, 0, 0, base, 0, 0, 0);
-  d = decode_spec(op);
+  d = decode(op);
   if (elem_va(op, d, idx, 5, 3) != base + 64'd4 * (5 * 4 + 3)) fail("model: unit-stride segment");
   op = mk_list(0, 1, 8, 64, 8, 0, 8, 0, 1, 0, 0, base, 0, 0, 0);
-  d = decode_spec(op);
+  d = decode(op);
   idx[0][7:0] = 8'hF0;
   if (elem_va(op, d, idx, 0, 0) != base + 64'd240) fail("model: 8-bit index is zero-extended");
   op = mk_list(0, 1, 64, 64, 8, 1, 8, 0, 1, 0, 0, base, 0, 0, 0);
-  d = decode_spec(op);
+  d = decode(op);
   idx[0][127:64] = -64'd64;
   if (elem_va(op, d, idx, 1, 1) != base - 64'd64 + 64'd8) fail("model: 64-bit index wraps");
   idx[0] = '0;
@@ -2270,7 +2260,7 @@ task automatic test_ref_model_list();
   // Fault binding: a field on an unmapped page, a masked-off element before it
   map_page((base >> 12) + 1, 0, 0, 0, 0, 0);
   op = mk_list(0, 2, 64, 64, 8, 1, 8, 0, 0, 0, 0, base + 64'd4096 - 64'd40, 64'd16, 0, 0);
-  d = decode_spec(op);
+  d = decode(op);
   mask = '1;
   mask[2] = 0;
   c = expect_cpl(op, d, mask, idx);
@@ -2283,7 +2273,7 @@ task automatic test_ref_model_list();
   op.umop = UMOP_FOF;
   op.mop = 0;
   op.base = base + 64'd4096 - 64'd48;
-  d = decode_spec(op);
+  d = decode(op);
   c = expect_cpl(op, d, mask, idx);
   if (c.trap || !c.vl_valid || c.vl != 3) fail($sformatf(
           "model: fault-only-first segment load gives %s, expected vl 3", cpl_str(c)));
@@ -2292,7 +2282,7 @@ task automatic test_ref_model_list();
   // Restore: a trapping indexed load keeps the old values from the trap on
   op = mk_list(0, 1, 64, 64, 8, 0, 8, 0, 1, 1, 1, base, 0, 0, 0);
   op.avd = 8;
-  d = decode_spec(op);
+  d = decode(op);
   for (int i = 0; i < 8; i++) idx[0][i*64+:64] = longint'(i * 8);
   c = '{default: 0};
   c.trap = 1;
@@ -2314,7 +2304,7 @@ task automatic test_ref_model_list();
 
   // Stores: elements on one byte leave the highest one, each value is owed in order
   op = mk_list(1, 3, 64, 64, 8, 0, 4, 0, 1, 0, 0, base, 0, 0, 0);
-  d = decode_spec(op);
+  d = decode(op);
   idx[0] = '0;
   idx[0][64+:64] = 64'd64;
   for (int r = 0; r < 8; r++) data[r] = random_vreg();
@@ -2529,7 +2519,7 @@ bit store_lines[longint unsigned];
 // Adds the physical lines of the active elements first to limit - 1 of a store,
 // with its sources taken from the architectural registers
 function automatic void add_store_lines(op_t op, int first, int limit);
-  dec_t d = decode_spec(op);
+  dec_t d = decode(op);
   vreg_t idx[8];
   gather_arch(op.avs2, d.idx_regs, idx);
   for (int i = first; i < limit && i < d.evl; i++) begin
@@ -2565,7 +2555,7 @@ endfunction
 
 // Expected completion of an op from the architectural sources (no op in flight)
 function automatic cpl_t arch_cpl(op_t op);
-  dec_t d = decode_spec(op);
+  dec_t d = decode(op);
   vreg_t idx[8];
   gather_arch(op.avs2, d.idx_regs, idx);
   return expect_cpl(op, d, ref_arch[0], idx);
@@ -2624,7 +2614,7 @@ task automatic test_alias_scatter();
         ld = mk_op(0, UMOP_NORMAL, 64, 64, 64, 64, 0, 1, 0, 0, ld_base, 16);
       end
     endcase
-    if (!decode_spec(st).legal || !decode_spec(ld).legal)
+    if (!decode(st).legal || !decode(ld).legal)
       fail($sformatf("tb: round %0d builds an illegal op: %s", n, op_str(st)));
     push(st);
     push(ld);
@@ -2672,9 +2662,9 @@ task automatic test_scatter_dup_bytes();
       ld = mk_list(0, 1, ibytes * 8, sew, lmul8, nf, vl, 0, 1, 0, 0, base, 0, 16, 24);
     end
     if (n % 5 == 4) st.vstart = $urandom_range(vl - 1);
-    if (!decode_spec(st).legal || decode_spec(st).group_regs > 4)
+    if (!decode(st).legal || decode(st).group_regs > 4)
       fail($sformatf("tb: round %0d builds an unsuitable op: %s", n, op_str(st)));
-    set_unique_data(8, decode_spec(st).group_regs);
+    set_unique_data(8, decode(st).group_regs);
     push(st);
     push(ld);
   end

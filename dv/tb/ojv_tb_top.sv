@@ -822,7 +822,7 @@ module ojv_tb_top;
 
     // The register contract follows the specification's decode, also for
     // kinds this release completes as illegal
-    e.cd = decode_spec(e.op);
+    e.cd = decode(e.op);
 
     // Sources
     if (e.cd.legal && !e.cd.noop) begin
@@ -874,7 +874,7 @@ module ojv_tb_top;
       block_map[ab] = nb;
       block_refs[nb] = 1;
       e.d  = decode(e.op);
-      e.cd = decode_spec(e.op);
+      e.cd = decode(e.op);
       for (int r = 0; r < 8; r++) e.snap[r] = (e.op.vd + r < NUM_PREGS) ? vrf[e.op.vd+r] : '0;
       if (!e.cd.legal || e.cd.noop || e.cd.group_regs == 0)
         for (int r = 0; r < e.cd.group_regs; r++) reg_ready_at[e.op.vd+r] = 0;
