@@ -194,6 +194,8 @@ The address pipe has three stages (the lane operand add, the field offset add, a
 
 The fill generator is offered an op as soon as the entry's mask has landed. It scans one op at a time but can take the next op while the previous op's last fill still waits for ``wb``, so the beat with ``ps_last`` waits while the generator is busy and its latest op is this pass, and while a fill with this pass's tag sits at the generator's output. ``ri_valid`` for an indexed load is sent in the cycle after the op enters the walker.
 
+The engine is three modules, and ``ojv_agu_elem`` only connects them. ``ojv_agu_elem_setup`` holds the setup entries with their stride triples, offers entry 0 to the fill generator and loads it into the walker. It also issues every port-A and image read of the engine, the walker's ahead of the entries', and keeps the two-stage grant pipe that steers each landing to its entry or to one of the walker's four index buffers. ``ojv_agu_elem_walk`` holds the walker with its lane slots, the poison check and report of image granules, and the destination info of indexed loads. ``ojv_agu_elem_pipe`` is the address pipe.
+
 Coalescer
 ~~~~~~~~~
 

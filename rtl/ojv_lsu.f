@@ -9,6 +9,8 @@ rtl/ojv_ord.v
 rtl/ojv_agu_porta.v
 rtl/ojv_agu_contig.v
 rtl/ojv_agu_walk.v
+rtl/ojv_agu_elem_setup.v
+rtl/ojv_agu_elem_walk.v
 rtl/ojv_agu_elem_pipe.v
 rtl/ojv_agu_elem.v
 rtl/ojv_agu_elem_rest.v

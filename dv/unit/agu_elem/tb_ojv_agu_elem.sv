@@ -433,12 +433,12 @@ module tb_ojv_agu_elem;
     if (trace && rst_n) begin
       $display(
           "%0t take=%b pv=%b e_valid=%b w_valid=%b seek=%b wseg=%0d lim=%0d req=%b grant=%b ps_valid=%b ps_ready=%b last=%b pv=%b lf_valid=%b lf_ready=%b tag=%0d lfbusy=%b lfid=%0d p3id=%0d ptag=%0d wtag=%0d mreq=%b mhave=%b ireq=%b ihave=%b prep=%b lfd=%b",
-          $time, pass_take, pass_valid, dut.e_valid_reg, dut.w_valid_reg, dut.w_seek_reg,
-          dut.w_seg_reg, dut.w_lim_reg, pa_req_valid, pa_req_grant, ps_valid, ps_ready, ps_last,
-          ps_pvalid, lf_valid, lf_ready, ps_tag, lf_busy, dut.lf_id_reg,
-          dut.u_pipe.p3_head_reg[3:1], pass_rec[5:0], dut.w_tag_reg, dut.e_mask_req_reg,
-          dut.e_mask_have_reg, dut.e_idx_req_reg, dut.e_idx_have_reg, dut.e_prep_reg,
-          dut.e_lf_done_reg);
+          $time, pass_take, pass_valid, dut.u_setup.e_valid_reg, dut.u_walk.w_valid_reg,
+          dut.u_walk.w_seek_reg, dut.u_walk.w_seg_reg, dut.u_walk.w_lim_reg, pa_req_valid,
+          pa_req_grant, ps_valid, ps_ready, ps_last, ps_pvalid, lf_valid, lf_ready, ps_tag, lf_busy,
+          dut.u_setup.lf_id_reg, dut.u_pipe.p3_head_reg[3:1], pass_rec[5:0], dut.u_walk.w_tag_reg,
+          dut.u_setup.e_mask_req_reg, dut.u_setup.e_mask_have_reg, dut.u_setup.e_idx_req_reg,
+          dut.u_setup.e_idx_have_reg, dut.u_setup.e_prep_reg, dut.u_setup.e_lf_done_reg);
     end
   end
 

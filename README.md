@@ -109,7 +109,6 @@ The synthesized netlist has no placement or wire parasitics, so these slacks are
 - Spike is not served by this machine's package registries, so the Spike co-simulation of the requirements is not built; the nearest served ISS with RVV has not been set up either.
 - Layout has not been run, and the slacks of `make synth` (+116.4 ps worst) come from a netlist without placement or wire parasitics.
 - `s_kill_tag` to `m_cpl_valid` failed by 1.3 ps at WC in one `make synth` run and passed in the next with the same RTL on that path, after two restructurings of the kill filter (from -197.9 ps). Its margin is within the run-to-run variation of the mapping, so it must be watched in layout.
-- `ojv_agu_elem.v` is about 1,000 lines, over the team's split size of about 600.
 - The AGU and ord handle poisoned operand-image granules, but `img_rd_bad` is tied to 0 in `ojv_lsu.v` until st decodes its images, so only the agu and agu_elem unit testbenches drive bad granules.
 - A dense strided or segment line that holds more than eight pieces is read once per eight pieces (review row L4), and a strided pass that starts at vstart > 0 spends 10 cycles on vstart x stride. No target covers these cases.
 - wb has one restore slot: while a trapping indexed load restores its destination from `s_disp_vdold`, a second one waits at the head of the completion queue with every completion behind it. The restore reads one old register at a time.
