@@ -358,7 +358,7 @@ An op with several errors reports the lowest element. A granule that no active e
 
 **Read watchdog.** With ``RD_WDOG`` = L not zero, a read whose R beat has not arrived L cycles after its AR handshake times out, at the latest L + L/4 + 8 cycles after the handshake (a coarse timer serves all 64 IDs). A timeout is an access fault (cause 5) at the lowest active element of the line, reported like an RRESP error. The read ID stays allocated, and its late beat, whenever it comes, only frees it: the beat writes nothing and reports nothing. An ordered indexed op treats a timed-out line as returned, so its next line may issue. A change of ``RD_WDOG`` applies to reads issued after it. With L = 0 a read waits for its beat forever.
 
-**Write watchdog.** With ``WR_WDOG`` = L not zero, a write whose B has not arrived L cycles after its AW handshake times out within the same bound. A timeout logs cause 3 with the line's physical address and write-tracker entry and counts the write as finished for its store, so the store can leave the op table. The write-tracker entry stays allocated until the late B, and a later write with a common strobed byte to the same line keeps waiting for it; the late B frees the entry and reports nothing.
+**Write watchdog.** With ``WR_WDOG`` = L not zero, a write whose B has not arrived L cycles after its AW handshake times out within the same bound. A timeout logs cause 3 with the line's physical address and write-tracker entry and counts the write as finished for its store, so the store can leave the op table. The write-tracker entry stays allocated until the late B, and a later write with a common strobed byte to the same line keeps waiting for it; the late B frees the entry and reports nothing. A change of ``WR_WDOG`` applies at once to every write in flight, so a write issued before the change times out between the bounds of the old and the new limit. Writes that time out together are logged one per cycle, lowest write-tracker entry first.
 
 **Write errors.** A BRESP of SLVERR (cause 1) or DECERR (cause 2) is logged with the line's physical address and write-tracker entry. Memory may or may not hold the line's data.
 

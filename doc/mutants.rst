@@ -230,21 +230,21 @@ The table below gives the result of every row with all eight units listed. It co
      - cycle watchdog
    * - M25
      - st
-     - ``ojv_st_cap.v:501``
+     - ``ojv_st_cap.v:493``
      - control
      - ``unit:st``
      - killed
      - testbench compare
    * - M26
      - st
-     - ``ojv_st_cap.v:481``
+     - ``ojv_st_cap.v:473``
      - control
      - ``unit:st``
      - killed
      - assertion ``a_slots_conserved``
    * - M27
      - st
-     - ``ojv_st_cap.v:489``
+     - ``ojv_st_cap.v:481``
      - data
      - ``unit:st``
      - killed
@@ -308,7 +308,7 @@ Rows that left the table
 
 ``M04`` (``rtl/ojv_disp.v`` line 175, ``i = i + 1`` to ``i = i - 1`` in the kill-mask loop) does not build. slang stops with ``rtl/ojv_disp.v:175:5: error: unroll limit of 4000 exhausted``, and Yosys elaboration fails the same way. Verilator accepted it, and the simulation then looped inside one evaluation until the wall-clock limit, so the slang step was added to every mutant build.
 
-The store-slot change and later the slot lookup of list lines moved the lines of ``M25``, ``M26`` and ``M27`` in ``rtl/ojv_st_cap.v``; they are now 501, 481 and 489. Their text is unchanged, so only the line numbers were updated.
+The store-slot change and later the slot lookup of list lines moved the lines of ``M25``, ``M26`` and ``M27`` in ``rtl/ojv_st_cap.v``; the image read in the request cycle moved them again, to 493, 473 and 481. Their text is unchanged, so only the line numbers were updated.
 
 ``M13`` (``rtl/ojv_xlat.v``, reset value of ``line_tail_reg``) and ``M15`` (``rtl/ojv_xlat.v``, reset value of ``chk_live_reg``) left the table when the pending-translation logic of the line queue and the check queue moved into ``rtl/ojv_xlat_pend.v``, which both queues now instantiate. Neither register exists in ``ojv_xlat.v`` any more, so both lines are gone. The same change and the load page-check change before it moved the lines of ``M05`` to ``M12``, ``M14`` and ``M16`` with their text unchanged, so only their line numbers were updated. The new file has no row yet; ``draw.py --add`` can add rows for it.
 

@@ -66,14 +66,14 @@ The synthesis build defines ``OJV_SYNTH_MACROS``, so ``ojv_ram_1r1w`` hands ever
      - 2
    * - Store data slots
      - ``ojv_st``
-     - 32 x 512
-     - 8
+     - 32 x 576
+     - 9
    * - Operand images
      - ``ojv_st``
-     - 16 x 512
-     - 8
+     - 16 x 576
+     - 9
 
-The reassembly and store buffers are 512 bits wide until SECDED is built. With the 64 check bits each of them will take nine tiles.
+The store data slots and the operand images carry their 64 check bits beside the data, so each takes nine tiles, two more macros in all than the 37 of the runs below, which were made before SECDED. The reassembly buffer is 512 bits wide until its SECDED is built, and will take nine tiles too. ``make synth`` has not been run on the 576-bit arrays.
 
 The pins of both macros in their LEF and Liberty views are ``rclk``, ``wclk``, ``ren_in``, ``raddr_in``, ``rdata_out``, ``wen_in``, ``waddr_in``, ``wdata_in`` and ``wmask_in``, with 6 address bits on the 64x64 macro, 7 on the 128x64 macro, and 64 data and mask bits. They match the simulation models ``syn/fakeregfile_64x64.v`` and ``syn/fakeregfile_128x64.v`` that ``make lint`` reads with the synthesis build. Note that the macros' Liberty files describe one typical corner only (0.7 V, 25 C), so the same macro timing is used at WC and BC, and OpenSTA warns that the library already exists when the BC corner reads it.
 

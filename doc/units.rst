@@ -330,11 +330,15 @@ SECDED is done by two shared combinational modules for one 64-bit granule: ``ojv
 
 *Read watchdog.* ``rtrk`` keeps a tick counter that fires every ``RD_WDOG / 4 + 1`` cycles (the integer quarter) and a 3-bit age per ID, cleared at the AR handshake and counted up at each tick until the beat arrives. An ID whose age reaches 5 has timed out. Its discard bit and its timed-out flag are set, its ordered flag is cleared, and a timeout entry (``rb_timeout``) is queued for ``wb`` when no beat is queued in that cycle, one per cycle. ``wb`` counts the timeout entry off like an error beat (cause 5 at ``rb_rd_elem``), reads no slot data and does not return the ID. The late beat is queued as usual and, being discarded, only returns the ID. A beat that arrives in the cycle of its timeout wins and no timeout is reported. The beat queue must hold two entries per ID.
 
-*Store arrays.* ``st`` encodes port B data into the data slots and port A data into the images as it captures them. The assembly decodes each slot read, counts corrected granules (``ce_sd_count``) and carries a bad-byte vector through its byte rotation and carry register beside the data. A line with a strobed bad byte is not sent and is reported on ``st``'s error report (cause 4, line). It still counts as assembled for the store, so the pass ends normally. ``st`` decodes image reads for the AGU, counts corrected granules (``ce_oi_count``) and returns the corrected word with ``img_rd_bad`` (one bit per granule) two cycles after the request, as before.
+*Store arrays.* ``st`` encodes port B data into the data slots and port A data into the images as it captures them, so both RAMs are 576 bits wide (nine 64-bit tiles of the register-file macro each in the synthesis build). The assembly has a decode stage between the slot read and its merge and rotation, so a line leaves one cycle later than before and the line queue has five entries instead of four to keep one line per cycle. The stage corrects the word, counts its corrected granules on ``ce_sd_count`` in the next cycle, and turns each uncorrectable granule into eight bad bytes. The bad-byte vector follows the data through the carry register, the list merge (a byte takes the bad bit of the byte it is taken from) and the rotation. A line with a strobed bad byte enters the line queue with its strobes cleared, so the write tracker counts it off like an end item and sends no AW or W, and ``asm_err_*`` reports it one cycle later (cause 4, line, no ID). It still counts as assembled for the store, so the pass ends normally. Only strobed bytes decide, so a bad granule that a line does not strobe is counted and ignored.
+
+Image reads look up the image in the request cycle and read the RAM at once. The decoder works in the next cycle and its result is registered, so ``img_rd_data`` and ``img_rd_bad`` (one bit per granule) come two cycles after ``img_rd_valid`` as before and leave ``st`` straight from flops. ``ce_oi_count`` counts the corrected granules of the read in the same cycle as the data.
 
 *Images in the AGU.* An index or mask bit that comes from a bad granule poisons its element. In a check pass the element engine reports the lowest poisoned element at or above ``VSTART`` (and below ``EVL``) once, on ``poison_valid``/``poison_ent``/``poison_elem`` to ``ord``. ``ord`` completes the store with the lower of that element (cause 19) and the check's own fault element. In a perform pass a poisoned element is treated as masked off, and every image read that returned a bad granule raises the AGU's error report (cause 5, line 0). The contiguous walker treats mask bits from a bad granule the same way.
 
-*Write watchdog.* The write tracker uses the same coarse timer with ``WR_WDOG``, from the AW handshake. A timed-out entry reports cause 3 with its line and entry, is counted as finished for its store (so ``st_done`` can follow), and keeps its line and strobes for the overlap hold until its late B, which frees it and reports nothing. Several entries can time out in the same tick, so the tracker reports them one per cycle from per-entry flags.
+*Write watchdog.* The write tracker has its own tick counter, which fires every ``WR_WDOG / 4 + 1`` cycles, and a 3-bit age per entry that is cleared at the entry's AW handshake and counted up at each tick until its B. An entry whose age reaches 5 has timed out, after L + 2 to L + L/4 + 5 cycles. A B in the tick cycle wins and nothing times out. A timed-out entry sets a report flag. Several entries can time out in the same tick, so the tracker reports them one per cycle, lowest entry first, on ``wtrk_err_*`` (cause 3, line, entry as ID), and a B error of the same cycle goes first. A timed-out write counts as finished for its store in the cycle its report goes out, so ``st_done`` can follow before the late B. The entry keeps its line and strobes, and so holds a later write with a common strobed byte of the same line, until its late B, which frees it and reports nothing, whatever its BRESP. An entry whose report is still pending is not given to a new line even after its late B, because the report reads the line from the entry. The ordered write hold looks at allocated entries, so an ordered write that timed out still holds the next ordered AW until its late B, as the protocol model requires. A change of ``WR_WDOG`` takes effect at the next tick for every write in flight, so a write issued before the change times out between the bounds of the old and the new limit. With ``WR_WDOG`` = 0 the counter stops and ages hold.
+
+A BRESP of SLVERR or DECERR on a write that has not timed out is reported on ``wtrk_err_*`` in the cycle after the B, with cause 1 or 2, the line and the entry as ID.
 
 *Error reports to regs.* Four sources each raise at most one report per cycle, without a ready: the write tracker and the assembly (both through ``st``), the AGU and ``wb``. A report carries ``*_err_valid``, ``*_err_cause`` (``OJV_LOG_*``), ``*_err_line`` (physical line address bits 47 to 6), ``*_err_id_valid`` and ``*_err_id``. ``regs`` appends every report of a cycle to the log in that source order and drops and counts those that do not fit. The corrected-error counts ``ce_rb_count``, ``ce_sd_count`` and ``ce_oi_count`` are added to their saturating counters in the next cycle.
 

@@ -346,11 +346,25 @@ module ojv_lsu #(
   wire [          RID_W-1:0] rid_free_id;
 
   // Error reporting
-  wire                       werr_valid;
-  wire [                3:0] werr_cause;
-  wire [         LINE_W-1:0] werr_line;
+  wire                       wtrk_err_valid;
+  wire [     `OJV_LOG_W-1:0] wtrk_err_cause;
+  wire [         LINE_W-1:0] wtrk_err_line;
   wire [               15:0] rd_wdog_limit;
   wire [               15:0] wr_wdog_limit;
+
+  // Not read until ojv_regs logs every source and the AGU takes the image poison
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                       wtrk_err_id_valid;
+  wire [                5:0] wtrk_err_id;
+  wire                       asm_err_valid;
+  wire [     `OJV_LOG_W-1:0] asm_err_cause;
+  wire [         LINE_W-1:0] asm_err_line;
+  wire                       asm_err_id_valid;
+  wire [                5:0] asm_err_id;
+  wire [                3:0] ce_sd_count;
+  wire [                3:0] ce_oi_count;
+  wire [        VLEN/64-1:0] img_rd_bad;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Idle and fence
   wire                       disp_idle;
@@ -793,68 +807,78 @@ module ojv_lsu #(
       .PA_W     (PA_W),
       .AXI_ID_W (AXI_ID_W)
   ) u_st (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .kill_valid     (kill_valid),
-      .kill_ent       (kill_ent),
-      .st_free_slots  (st_free_slots),
-      .st_free_imgs   (st_free_imgs),
-      .st_alloc_valid (st_alloc_valid),
-      .st_alloc_ent   (st_alloc_ent),
-      .st_alloc_rec   (st_alloc_rec),
-      .st_alloc_split (st_alloc_split),
-      .cap_done_valid (cap_done_valid),
-      .cap_done_ent   (cap_done_ent),
-      .cap_lo_valid   (cap_lo_valid),
-      .cap_lo         (cap_lo),
-      .cap_hi_valid   (cap_hi_valid),
-      .cap_hi         (cap_hi),
-      .m_vrfb_valid   (m_vrfb_valid),
-      .m_vrfb_reg     (m_vrfb_reg),
-      .s_vrfb_data    (s_vrfb_data),
-      .pa_st_req_valid(pa_st_req_valid),
-      .pa_st_req_ready(pa_st_req_ready),
-      .pa_st_req_reg  (pa_st_req_reg),
-      .pa_st_rsp_valid(pa_st_rsp_valid),
-      .s_vrfa_data    (s_vrfa_data),
-      .img_rd_valid   (img_rd_valid),
-      .img_rd_ent     (img_rd_ent),
-      .img_rd_idx     (img_rd_idx),
-      .img_rd_data    (img_rd_data),
-      .sl_valid       (sl_valid),
-      .sl_ready       (sl_ready),
-      .sl_end         (sl_end),
-      .sl_ent         (sl_ent),
-      .sl_line        (sl_line),
-      .sl_bmask       (sl_bmask),
-      .sl_rel         (sl_rel),
-      .sl_rot         (sl_rot),
-      .sl_list        (sl_list),
-      .sl_ord         (sl_ord),
-      .sl_pieces      (sl_pieces),
-      .m_axi_awvalid  (m_axi_awvalid),
-      .m_axi_awready  (m_axi_awready),
-      .m_axi_awid     (m_axi_awid),
-      .m_axi_awaddr   (m_axi_awaddr),
-      .m_axi_awlen    (m_axi_awlen),
-      .m_axi_awsize   (m_axi_awsize),
-      .m_axi_awburst  (m_axi_awburst),
-      .m_axi_wvalid   (m_axi_wvalid),
-      .m_axi_wready   (m_axi_wready),
-      .m_axi_wdata    (m_axi_wdata),
-      .m_axi_wstrb    (m_axi_wstrb),
-      .m_axi_wlast    (m_axi_wlast),
-      .m_axi_bvalid   (m_axi_bvalid),
-      .m_axi_bready   (m_axi_bready),
-      .m_axi_bid      (m_axi_bid),
-      .m_axi_bresp    (m_axi_bresp),
-      .st_done_valid  (st_done_valid),
-      .st_done_ent    (st_done_ent),
-      .werr_valid     (werr_valid),
-      .werr_cause     (werr_cause),
-      .werr_line      (werr_line),
-      .wr_wdog_limit  (wr_wdog_limit),
-      .idle           (st_idle)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .kill_valid       (kill_valid),
+      .kill_ent         (kill_ent),
+      .st_free_slots    (st_free_slots),
+      .st_free_imgs     (st_free_imgs),
+      .st_alloc_valid   (st_alloc_valid),
+      .st_alloc_ent     (st_alloc_ent),
+      .st_alloc_rec     (st_alloc_rec),
+      .st_alloc_split   (st_alloc_split),
+      .cap_done_valid   (cap_done_valid),
+      .cap_done_ent     (cap_done_ent),
+      .cap_lo_valid     (cap_lo_valid),
+      .cap_lo           (cap_lo),
+      .cap_hi_valid     (cap_hi_valid),
+      .cap_hi           (cap_hi),
+      .m_vrfb_valid     (m_vrfb_valid),
+      .m_vrfb_reg       (m_vrfb_reg),
+      .s_vrfb_data      (s_vrfb_data),
+      .pa_st_req_valid  (pa_st_req_valid),
+      .pa_st_req_ready  (pa_st_req_ready),
+      .pa_st_req_reg    (pa_st_req_reg),
+      .pa_st_rsp_valid  (pa_st_rsp_valid),
+      .s_vrfa_data      (s_vrfa_data),
+      .img_rd_valid     (img_rd_valid),
+      .img_rd_ent       (img_rd_ent),
+      .img_rd_idx       (img_rd_idx),
+      .img_rd_data      (img_rd_data),
+      .img_rd_bad       (img_rd_bad),
+      .sl_valid         (sl_valid),
+      .sl_ready         (sl_ready),
+      .sl_end           (sl_end),
+      .sl_ent           (sl_ent),
+      .sl_line          (sl_line),
+      .sl_bmask         (sl_bmask),
+      .sl_rel           (sl_rel),
+      .sl_rot           (sl_rot),
+      .sl_list          (sl_list),
+      .sl_ord           (sl_ord),
+      .sl_pieces        (sl_pieces),
+      .m_axi_awvalid    (m_axi_awvalid),
+      .m_axi_awready    (m_axi_awready),
+      .m_axi_awid       (m_axi_awid),
+      .m_axi_awaddr     (m_axi_awaddr),
+      .m_axi_awlen      (m_axi_awlen),
+      .m_axi_awsize     (m_axi_awsize),
+      .m_axi_awburst    (m_axi_awburst),
+      .m_axi_wvalid     (m_axi_wvalid),
+      .m_axi_wready     (m_axi_wready),
+      .m_axi_wdata      (m_axi_wdata),
+      .m_axi_wstrb      (m_axi_wstrb),
+      .m_axi_wlast      (m_axi_wlast),
+      .m_axi_bvalid     (m_axi_bvalid),
+      .m_axi_bready     (m_axi_bready),
+      .m_axi_bid        (m_axi_bid),
+      .m_axi_bresp      (m_axi_bresp),
+      .st_done_valid    (st_done_valid),
+      .st_done_ent      (st_done_ent),
+      .wtrk_err_valid   (wtrk_err_valid),
+      .wtrk_err_cause   (wtrk_err_cause),
+      .wtrk_err_line    (wtrk_err_line),
+      .wtrk_err_id_valid(wtrk_err_id_valid),
+      .wtrk_err_id      (wtrk_err_id),
+      .asm_err_valid    (asm_err_valid),
+      .asm_err_cause    (asm_err_cause),
+      .asm_err_line     (asm_err_line),
+      .asm_err_id_valid (asm_err_id_valid),
+      .asm_err_id       (asm_err_id),
+      .ce_sd_count      (ce_sd_count),
+      .ce_oi_count      (ce_oi_count),
+      .wr_wdog_limit    (wr_wdog_limit),
+      .idle             (st_idle)
   );
 
   ojv_regs #(
@@ -873,9 +897,9 @@ module ojv_lsu #(
       .s_apb_prdata (s_apb_prdata),
       .s_apb_pready (s_apb_pready),
       .s_apb_pslverr(s_apb_pslverr),
-      .werr_valid   (werr_valid),
-      .werr_cause   (werr_cause),
-      .werr_line    (werr_line),
+      .werr_valid   (wtrk_err_valid),
+      .werr_cause   (wtrk_err_cause),
+      .werr_line    (wtrk_err_line),
       .rd_wdog_limit(rd_wdog_limit),
       .wr_wdog_limit(wr_wdog_limit),
       .irq          (irq)

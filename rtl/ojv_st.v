@@ -3,7 +3,8 @@
 // We capture a store's data group into data slots and its mask and index
 // registers into operand images before it completes, then assemble its lines
 // from the slots after commit and write them over AXI. The capture, assembly and write-tracker
-// parts are sub-modules; the two RAMs sit here between them.
+// parts are sub-modules; the two RAMs sit here between them, with their SECDED
+// encoders in front and the image decoder behind.
 `include "ojv_defs.vh"
 
 module ojv_st #(
@@ -50,6 +51,7 @@ module ojv_st #(
     input  wire [$clog2(NUM_OPS)-1:0] img_rd_ent,
     input  wire [                3:0] img_rd_idx,
     output wire [           VLEN-1:0] img_rd_data,
+    output wire [        VLEN/64-1:0] img_rd_bad,
 
     input  wire                           sl_valid,
     output wire                           sl_ready,
@@ -83,14 +85,20 @@ module ojv_st #(
     output wire                       st_done_valid,
     output wire [$clog2(NUM_OPS)-1:0] st_done_ent,
 
-    output wire                           werr_valid,
-    output wire [                    3:0] werr_cause,
-    output wire [PA_W-$clog2(VLEN/8)-1:0] werr_line,
+    output wire                           wtrk_err_valid,
+    output wire [         `OJV_LOG_W-1:0] wtrk_err_cause,
+    output wire [PA_W-$clog2(VLEN/8)-1:0] wtrk_err_line,
+    output wire                           wtrk_err_id_valid,
+    output wire [           AXI_ID_W-1:0] wtrk_err_id,
+    output wire                           asm_err_valid,
+    output wire [         `OJV_LOG_W-1:0] asm_err_cause,
+    output wire [PA_W-$clog2(VLEN/8)-1:0] asm_err_line,
+    output wire                           asm_err_id_valid,
+    output wire [           AXI_ID_W-1:0] asm_err_id,
+    output wire [                    3:0] ce_sd_count,
+    output wire [                    3:0] ce_oi_count,
 
-    // The write watchdog comes with a later release; the limit is wired now
-    /* verilator lint_off UNUSEDSIGNAL */
     input wire [15:0] wr_wdog_limit,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     output wire idle
 );
@@ -100,37 +108,55 @@ module ojv_st #(
   localparam SLOT_W = $clog2(NUM_SLOTS);
   localparam IMG_W = $clog2(NUM_IMGS);
   localparam LINE_W = PA_W - $clog2(VLENB);
+  localparam GRANS = VLEN / `OJV_GRAN_W;
+  localparam RAM_W = VLEN + GRANS * `OJV_CHK_W;
 
-  wire                slot_wr_en;
-  wire [  SLOT_W-1:0] slot_wr_addr;
-  wire                slot_rd_en;
-  wire [  SLOT_W-1:0] slot_rd_addr;
-  wire [    VLEN-1:0] slot_rd_data;
-  wire                img_wr_en;
-  wire [   IMG_W-1:0] img_wr_addr;
-  wire                img_ram_rd_en;
-  wire [   IMG_W-1:0] img_ram_rd_addr;
+  wire                   slot_wr_en;
+  wire    [  SLOT_W-1:0] slot_wr_addr;
+  wire                   slot_rd_en;
+  wire    [  SLOT_W-1:0] slot_rd_addr;
+  wire    [   RAM_W-1:0] slot_rd_data;
+  wire                   img_wr_en;
+  wire    [   IMG_W-1:0] img_wr_addr;
+  wire                   img_ram_rd_en;
+  wire    [   IMG_W-1:0] img_ram_rd_addr;
+  wire    [   RAM_W-1:0] img_ram_rd_data;
 
-  wire [   ENT_W-1:0] lk_ent;
-  wire [8*SLOT_W-1:0] lk_row;
-  wire                end_free_valid;
-  wire [   ENT_W-1:0] end_free_ent;
-  wire                rd_free_valid;
-  wire [   ENT_W-1:0] rd_free_ent;
+  // Check bits written beside the data
+  wire    [   RAM_W-1:0] slot_wr_data;
+  wire    [   RAM_W-1:0] img_wr_data;
 
-  wire                q_valid;
-  wire                q_ready;
-  wire                q_is_line;
-  wire                q_end;
-  wire                q_ord;
-  wire [   ENT_W-1:0] q_ent;
-  wire [  LINE_W-1:0] q_line;
-  wire [   VLENB-1:0] q_strb;
-  wire [    VLEN-1:0] q_data;
+  // Image read decode, registered so the AGU still sees data two cycles on
+  wire    [    VLEN-1:0] img_fixed;
+  wire    [   GRANS-1:0] img_corrected;
+  wire    [   GRANS-1:0] img_uncorrectable;
+  reg                    img_dec_valid_reg;
+  reg     [    VLEN-1:0] img_data_reg;
+  reg     [   GRANS-1:0] img_bad_reg;
+  reg     [         3:0] ce_oi_reg;
+  reg     [         3:0] ce_oi_next;
+  integer                g;
 
-  wire                cap_idle;
-  wire                asm_idle;
-  wire                wtrk_idle;
+  wire    [   ENT_W-1:0] lk_ent;
+  wire    [8*SLOT_W-1:0] lk_row;
+  wire                   end_free_valid;
+  wire    [   ENT_W-1:0] end_free_ent;
+  wire                   rd_free_valid;
+  wire    [   ENT_W-1:0] rd_free_ent;
+
+  wire                   q_valid;
+  wire                   q_ready;
+  wire                   q_is_line;
+  wire                   q_end;
+  wire                   q_ord;
+  wire    [   ENT_W-1:0] q_ent;
+  wire    [  LINE_W-1:0] q_line;
+  wire    [   VLENB-1:0] q_strb;
+  wire    [    VLEN-1:0] q_data;
+
+  wire                   cap_idle;
+  wire                   asm_idle;
+  wire                   wtrk_idle;
 
   ojv_st_cap #(
       .VLEN     (VLEN),
@@ -180,15 +206,33 @@ module ojv_st #(
       .cap_idle       (cap_idle)
   );
 
+  // Encoders at capture
+  genvar gran;
+  generate
+    for (gran = 0; gran < GRANS; gran = gran + 1) begin : g_enc
+      ojv_secded_enc u_slot_enc (
+          .data (s_vrfb_data[gran*`OJV_GRAN_W+:`OJV_GRAN_W]),
+          .check(slot_wr_data[VLEN+gran*`OJV_CHK_W+:`OJV_CHK_W])
+      );
+      ojv_secded_enc u_img_enc (
+          .data (s_vrfa_data[gran*`OJV_GRAN_W+:`OJV_GRAN_W]),
+          .check(img_wr_data[VLEN+gran*`OJV_CHK_W+:`OJV_CHK_W])
+      );
+    end
+  endgenerate
+
+  assign slot_wr_data[VLEN-1:0] = s_vrfb_data;
+  assign img_wr_data[VLEN-1:0]  = s_vrfa_data;
+
   // Data slots
   ojv_ram_1r1w #(
-      .WIDTH(VLEN),
+      .WIDTH(RAM_W),
       .DEPTH(NUM_SLOTS)
   ) u_slot_ram (
       .clk    (clk),
       .wr_en  (slot_wr_en),
       .wr_addr(slot_wr_addr),
-      .wr_data(s_vrfb_data),
+      .wr_data(slot_wr_data),
       .rd_en  (slot_rd_en),
       .rd_addr(slot_rd_addr),
       .rd_data(slot_rd_data)
@@ -196,17 +240,59 @@ module ojv_st #(
 
   // Operand images
   ojv_ram_1r1w #(
-      .WIDTH(VLEN),
+      .WIDTH(RAM_W),
       .DEPTH(NUM_IMGS)
   ) u_img_ram (
       .clk    (clk),
       .wr_en  (img_wr_en),
       .wr_addr(img_wr_addr),
-      .wr_data(s_vrfa_data),
+      .wr_data(img_wr_data),
       .rd_en  (img_ram_rd_en),
       .rd_addr(img_ram_rd_addr),
-      .rd_data(img_rd_data)
+      .rd_data(img_ram_rd_data)
   );
+
+  // Image decode
+  generate
+    for (gran = 0; gran < GRANS; gran = gran + 1) begin : g_img_dec
+      ojv_secded_dec u_dec (
+          .data         (img_ram_rd_data[gran*`OJV_GRAN_W+:`OJV_GRAN_W]),
+          .check        (img_ram_rd_data[VLEN+gran*`OJV_CHK_W+:`OJV_CHK_W]),
+          .data_out     (img_fixed[gran*`OJV_GRAN_W+:`OJV_GRAN_W]),
+          .corrected    (img_corrected[gran]),
+          .uncorrectable(img_uncorrectable[gran])
+      );
+    end
+  endgenerate
+
+  always @* begin
+    ce_oi_next = 4'd0;
+    for (g = 0; g < GRANS; g = g + 1) begin
+      ce_oi_next = ce_oi_next + {3'd0, img_dec_valid_reg & img_corrected[g]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      img_dec_valid_reg <= 1'b0;
+      ce_oi_reg         <= 4'd0;
+    end else begin
+      img_dec_valid_reg <= img_ram_rd_en;
+      ce_oi_reg         <= ce_oi_next;
+    end
+  end
+
+  // Payload registers, not reset
+  always @(posedge clk) begin
+    if (img_dec_valid_reg) begin
+      img_data_reg <= img_fixed;
+      img_bad_reg  <= img_uncorrectable;
+    end
+  end
+
+  assign img_rd_data = img_data_reg;
+  assign img_rd_bad  = img_bad_reg;
+  assign ce_oi_count = ce_oi_reg;
 
   ojv_st_asm #(
       .VLEN     (VLEN),
@@ -236,6 +322,9 @@ module ojv_st #(
       .end_free_ent  (end_free_ent),
       .rd_free_valid (rd_free_valid),
       .rd_free_ent   (rd_free_ent),
+      .ce_sd_count   (ce_sd_count),
+      .err_valid     (asm_err_valid),
+      .err_line      (asm_err_line),
       .q_valid       (q_valid),
       .q_ready       (q_ready),
       .q_is_line     (q_is_line),
@@ -284,11 +373,19 @@ module ojv_st #(
       .m_axi_bresp  (m_axi_bresp),
       .st_done_valid(st_done_valid),
       .st_done_ent  (st_done_ent),
-      .werr_valid   (werr_valid),
-      .werr_cause   (werr_cause),
-      .werr_line    (werr_line),
+      .err_valid    (wtrk_err_valid),
+      .err_cause    (wtrk_err_cause),
+      .err_line     (wtrk_err_line),
+      .err_id       (wtrk_err_id),
+      .wr_wdog_limit(wr_wdog_limit),
       .idle         (wtrk_idle)
   );
+
+  // Slot errors name a line but no transfer; tracker errors always name their entry
+  assign asm_err_cause = `OJV_LOG_SLOT_DBE;
+  assign asm_err_id_valid = 1'b0;
+  assign asm_err_id = {AXI_ID_W{1'b0}};
+  assign wtrk_err_id_valid = 1'b1;
 
   assign idle = cap_idle & asm_idle & wtrk_idle;
 

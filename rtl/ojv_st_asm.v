@@ -8,7 +8,10 @@
 // A list line reads each group register its pieces use, one per cycle, and
 // merges the bytes of each read into an accumulator by a per-byte plan that
 // the last covering piece decides. Reads are issued only when the queue has
-// room, so nothing past the slot read ever stalls.
+// room, so nothing past the slot read ever stalls. Slot words are corrected
+// in a decode stage after the read, and a bad-byte vector follows the data
+// through the carry, the merge and the rotation; a line with a strobed bad
+// byte leaves as an item without strobes and is reported.
 `include "ojv_defs.vh"
 
 module ojv_st_asm #(
@@ -37,12 +40,16 @@ module ojv_st_asm #(
 
     output wire                         slot_rd_en,
     output wire [$clog2(NUM_SLOTS)-1:0] slot_rd_addr,
-    input  wire [             VLEN-1:0] slot_rd_data,
+    input  wire [      VLEN+VLEN/8-1:0] slot_rd_data,
 
     output wire                       end_free_valid,
     output wire [$clog2(NUM_OPS)-1:0] end_free_ent,
     output wire                       rd_free_valid,
     output wire [$clog2(NUM_OPS)-1:0] rd_free_ent,
+
+    output wire [                    3:0] ce_sd_count,
+    output wire                           err_valid,
+    output wire [PA_W-$clog2(VLEN/8)-1:0] err_line,
 
     output wire                           q_valid,
     input  wire                           q_ready,
@@ -63,7 +70,8 @@ module ojv_st_asm #(
   localparam ROT_W = $clog2(VLENB);
   localparam LINE_W = PA_W - ROT_W;
   localparam REL_W = 4;
-  localparam Q_DEPTH = 4;
+  localparam GRANS = VLEN / `OJV_GRAN_W;
+  localparam Q_DEPTH = 5;
   localparam QCNT_W = $clog2(Q_DEPTH + 1);
   localparam Q_W = 2 + ENT_W + LINE_W + VLENB + VLEN;
   localparam MAX_REGS = 8;
@@ -138,12 +146,36 @@ module ojv_st_asm #(
   reg     [       VLENB*ROT_W-1:0] rd_src_reg;
   reg     [       VLENB*ROT_W-1:0] rd_src_next;
 
+  // Decode stage
+  reg                              dc_valid_reg;
+  reg                              dc_read_reg;
+  reg                              dc_last_reg;
+  reg                              dc_lo_now_reg;
+  reg                              dc_end_reg;
+  reg     [             ENT_W-1:0] dc_ent_reg;
+  reg     [            LINE_W-1:0] dc_line_reg;
+  reg     [             VLENB-1:0] dc_bmask_reg;
+  reg     [             ROT_W-1:0] dc_rot_reg;
+  reg                              dc_list_reg;
+  reg                              dc_ord_reg;
+  reg     [             VLENB-1:0] dc_take_reg;
+  reg     [       VLENB*ROT_W-1:0] dc_src_reg;
+  reg     [              VLEN-1:0] dc_data_reg;
+  reg     [             VLENB-1:0] dc_bad_reg;
+  reg     [             VLENB-1:0] dc_bad_next;
+  reg     [                   3:0] ce_reg;
+  reg     [                   3:0] ce_next;
+
   reg     [              VLEN-1:0] carry_reg;
   reg     [              VLEN-1:0] carry_next;
+  reg     [             VLENB-1:0] carry_bad_reg;
+  reg     [             VLENB-1:0] carry_bad_next;
 
   // List line being merged
   reg     [              VLEN-1:0] acc_reg;
   reg     [              VLEN-1:0] acc_next;
+  reg     [             VLENB-1:0] acc_bad_reg;
+  reg     [             VLENB-1:0] acc_bad_next;
 
   // Rotate stage
   reg                              sh_valid_reg;
@@ -166,6 +198,14 @@ module ojv_st_asm #(
   reg     [              VLEN-1:0] sh_hi_next;
   reg     [              VLEN-1:0] sh_lo_reg;
   reg     [              VLEN-1:0] sh_lo_next;
+  reg     [             VLENB-1:0] sh_hi_bad_reg;
+  reg     [             VLENB-1:0] sh_hi_bad_next;
+  reg     [             VLENB-1:0] sh_lo_bad_reg;
+  reg     [             VLENB-1:0] sh_lo_bad_next;
+
+  // Suppressed line report
+  reg                              err_valid_reg;
+  reg     [            LINE_W-1:0] err_line_reg;
 
   reg                              carry_hit;
   reg                              read_lo;
@@ -201,6 +241,15 @@ module ojv_st_asm #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire    [            2*VLEN-1:0] pair_shifted;
   /* verilator lint_on UNUSEDSIGNAL */
+  // Only the low half of the shifted bad pair is the line
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [           2*VLENB-1:0] bad_shifted;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire    [             VLENB-1:0] line_bad;
+  wire                             suppress;
+  wire    [              VLEN-1:0] slot_fixed;
+  wire    [             GRANS-1:0] slot_corrected;
+  wire    [             GRANS-1:0] slot_uncorrectable;
   wire    [               Q_W-1:0] q_in;
   wire    [               Q_W-1:0] q_out;
   // Always high by the room check; the bound checker asserts it
@@ -276,6 +325,7 @@ module ojv_st_asm #(
     carry_hit = tag_valid_reg && (tag_ent_reg == in_ent_reg) && (tag_rel_reg == in_rel_reg - 1'b1);
     read_lo = in_need_lo_reg & ~in_phase_reg & ~carry_hit;
     room = ({{(QCNT_W - 1) {1'b0}}, rd_valid_reg & rd_last_reg} +
+            {{(QCNT_W - 1) {1'b0}}, dc_valid_reg & dc_last_reg} +
             {{(QCNT_W - 1) {1'b0}}, sh_valid_reg} + q_count) < Q_DEPTH[QCNT_W-1:0];
 
     // Register 8 of a group is only ever the low half of a line, so bit 3 drops out
@@ -362,32 +412,60 @@ module ojv_st_asm #(
     end
   end
 
+  // Slot decode
+  genvar gran;
+  generate
+    for (gran = 0; gran < GRANS; gran = gran + 1) begin : g_dec
+      ojv_secded_dec u_dec (
+          .data         (slot_rd_data[gran*`OJV_GRAN_W+:`OJV_GRAN_W]),
+          .check        (slot_rd_data[VLEN+gran*`OJV_CHK_W+:`OJV_CHK_W]),
+          .data_out     (slot_fixed[gran*`OJV_GRAN_W+:`OJV_GRAN_W]),
+          .corrected    (slot_corrected[gran]),
+          .uncorrectable(slot_uncorrectable[gran])
+      );
+    end
+  endgenerate
+
+  always @* begin
+    ce_next = 4'd0;
+    for (k = 0; k < GRANS; k = k + 1) begin
+      ce_next = ce_next + {3'd0, rd_valid_reg & rd_read_reg & slot_corrected[k]};
+      dc_bad_next[k*8+:8] = {8{slot_uncorrectable[k]}};
+    end
+  end
+
   // Slot data: halves of the line, the carry for the next one, list merge
   always @* begin
     carry_next = carry_reg;
-    if (rd_valid_reg && rd_read_reg) begin
-      carry_next = slot_rd_data;
+    carry_bad_next = carry_bad_reg;
+    if (dc_valid_reg && dc_read_reg) begin
+      carry_next = dc_data_reg;
+      carry_bad_next = dc_bad_reg;
     end
     acc_next = acc_reg;
+    acc_bad_next = acc_bad_reg;
     src_byte = {ROT_W{1'b0}};
-    if (rd_valid_reg && rd_read_reg && rd_list_reg) begin
+    if (dc_valid_reg && dc_read_reg && dc_list_reg) begin
       for (k = 0; k < VLENB; k = k + 1) begin
-        src_byte = rd_src_reg[k*ROT_W+:ROT_W];
-        if (rd_take_reg[k]) begin
-          acc_next[k*8+:8] = slot_rd_data[{src_byte, 3'b000}+:8];
+        src_byte = dc_src_reg[k*ROT_W+:ROT_W];
+        if (dc_take_reg[k]) begin
+          acc_next[k*8+:8] = dc_data_reg[{src_byte, 3'b000}+:8];
+          acc_bad_next[k]  = dc_bad_reg[src_byte];
         end
       end
     end
-    sh_valid_next = rd_valid_reg & rd_last_reg;
-    sh_end_next   = rd_end_reg;
-    sh_ent_next   = rd_ent_reg;
-    sh_line_next  = rd_line_reg;
-    sh_bmask_next = rd_bmask_reg;
-    sh_rot_next   = rd_rot_reg;
-    sh_list_next  = rd_list_reg;
-    sh_ord_next   = rd_ord_reg;
-    sh_hi_next    = rd_list_reg ? acc_next : slot_rd_data;
-    sh_lo_next    = rd_lo_now_reg ? slot_rd_data : carry_reg;
+    sh_valid_next  = dc_valid_reg & dc_last_reg;
+    sh_end_next    = dc_end_reg;
+    sh_ent_next    = dc_ent_reg;
+    sh_line_next   = dc_line_reg;
+    sh_bmask_next  = dc_bmask_reg;
+    sh_rot_next    = dc_rot_reg;
+    sh_list_next   = dc_list_reg;
+    sh_ord_next    = dc_ord_reg;
+    sh_hi_next     = dc_list_reg ? acc_next : dc_data_reg;
+    sh_lo_next     = dc_lo_now_reg ? dc_data_reg : carry_reg;
+    sh_hi_bad_next = dc_list_reg ? acc_bad_next : dc_bad_reg;
+    sh_lo_bad_next = dc_lo_now_reg ? dc_bad_reg : carry_bad_reg;
   end
 
   always @(posedge clk) begin
@@ -396,13 +474,19 @@ module ojv_st_asm #(
       in_phase_reg  <= 1'b0;
       tag_valid_reg <= 1'b0;
       rd_valid_reg  <= 1'b0;
+      dc_valid_reg  <= 1'b0;
       sh_valid_reg  <= 1'b0;
+      ce_reg        <= 4'd0;
+      err_valid_reg <= 1'b0;
     end else begin
       in_valid_reg  <= in_valid_next;
       in_phase_reg  <= in_phase_next;
       tag_valid_reg <= tag_valid_next;
       rd_valid_reg  <= rd_valid_next;
+      dc_valid_reg  <= rd_valid_reg;
       sh_valid_reg  <= sh_valid_next;
+      ce_reg        <= ce_next;
+      err_valid_reg <= sh_valid_reg & suppress;
     end
   end
 
@@ -435,8 +519,24 @@ module ojv_st_asm #(
     rd_ord_reg     <= rd_ord_next;
     rd_take_reg    <= rd_take_next;
     rd_src_reg     <= rd_src_next;
+    dc_read_reg    <= rd_read_reg;
+    dc_last_reg    <= rd_last_reg;
+    dc_lo_now_reg  <= rd_lo_now_reg;
+    dc_end_reg     <= rd_end_reg;
+    dc_ent_reg     <= rd_ent_reg;
+    dc_line_reg    <= rd_line_reg;
+    dc_bmask_reg   <= rd_bmask_reg;
+    dc_rot_reg     <= rd_rot_reg;
+    dc_list_reg    <= rd_list_reg;
+    dc_ord_reg     <= rd_ord_reg;
+    dc_take_reg    <= rd_take_reg;
+    dc_src_reg     <= rd_src_reg;
+    dc_data_reg    <= slot_fixed;
+    dc_bad_reg     <= dc_bad_next;
     carry_reg      <= carry_next;
+    carry_bad_reg  <= carry_bad_next;
     acc_reg        <= acc_next;
+    acc_bad_reg    <= acc_bad_next;
     sh_end_reg     <= sh_end_next;
     sh_ent_reg     <= sh_ent_next;
     sh_line_reg    <= sh_line_next;
@@ -446,6 +546,9 @@ module ojv_st_asm #(
     sh_ord_reg     <= sh_ord_next;
     sh_hi_reg      <= sh_hi_next;
     sh_lo_reg      <= sh_lo_next;
+    sh_hi_bad_reg  <= sh_hi_bad_next;
+    sh_lo_bad_reg  <= sh_lo_bad_next;
+    err_line_reg   <= sh_line_reg;
   end
 
   // Line byte k is hi byte k - rot for k >= rot, else lo byte 64 - rot + k
@@ -453,12 +556,17 @@ module ojv_st_asm #(
   assign pair = {sh_hi_reg, sh_lo_reg};
   assign pair_shifted = pair >> {back_bytes, 3'b000};
 
+  // A line with a strobed bad byte loses its strobes, so the tracker only counts it off
+  assign bad_shifted = {sh_hi_bad_reg, sh_lo_bad_reg} >> back_bytes;
+  assign line_bad = sh_list_reg ? sh_hi_bad_reg : bad_shifted[VLENB-1:0];
+  assign suppress = |(line_bad & sh_bmask_reg);
+
   assign q_in = {
     sh_end_reg,
     sh_ord_reg,
     sh_ent_reg,
     sh_line_reg,
-    sh_bmask_reg,
+    suppress ? {VLENB{1'b0}} : sh_bmask_reg,
     sh_list_reg ? sh_hi_reg : pair_shifted[VLEN-1:0]
   };
 
@@ -490,6 +598,10 @@ module ojv_st_asm #(
   assign rd_free_valid = issue;
   assign rd_free_ent = in_ent_reg;
 
-  assign idle = ~in_valid_reg & ~rd_valid_reg & ~sh_valid_reg & ~q_valid;
+  assign ce_sd_count = ce_reg;
+  assign err_valid = err_valid_reg;
+  assign err_line = err_line_reg;
+
+  assign idle = ~in_valid_reg & ~rd_valid_reg & ~dc_valid_reg & ~sh_valid_reg & ~q_valid & ~err_valid_reg;
 
 endmodule

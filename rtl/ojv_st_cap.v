@@ -237,12 +237,6 @@ module ojv_st_cap #(
   reg     [            `OJV_ELEM_W-1:0] cd_hi_reg;
   reg     [            `OJV_ELEM_W-1:0] cd_hi_next;
 
-  // Image read lookup
-  reg                                   ir_valid_reg;
-  reg                                   ir_valid_next;
-  reg     [                  IMG_W-1:0] ir_img_reg;
-  reg     [                  IMG_W-1:0] ir_img_next;
-
   // Combinational helpers
   reg     [                NUM_OPS-1:0] killed;
   reg     [                NUM_OPS-1:0] release_set;
@@ -454,8 +448,6 @@ module ojv_st_cap #(
     pq_head_next    = pq_head_reg;
     pq_tail_next    = pq_tail_reg;
     pq_count_next   = pq_count_reg;
-    ir_valid_next   = img_rd_valid;
-    ir_img_next     = img_map_reg[(img_rd_ent*MAX_IMGS+{28'd0, img_rd_idx})*IMG_W+:IMG_W];
 
     // Release: kill, or end of a perform pass
     for (i = 0; i < NUM_OPS; i = i + 1) begin
@@ -634,7 +626,6 @@ module ojv_st_cap #(
       sa_valid_reg   <= 1'b0;
       sb_valid_reg   <= 1'b0;
       cd_valid_reg   <= 1'b0;
-      ir_valid_reg   <= 1'b0;
     end else begin
       data_left_reg  <= data_left_next;
       data_idx_reg   <= data_idx_next;
@@ -664,7 +655,6 @@ module ojv_st_cap #(
       sa_valid_reg   <= sa_valid_next;
       sb_valid_reg   <= sb_valid_next;
       cd_valid_reg   <= cd_valid_next;
-      ir_valid_reg   <= ir_valid_next;
     end
   end
 
@@ -708,7 +698,6 @@ module ojv_st_cap #(
     cd_lo_reg       <= cd_lo_next;
     cd_hi_valid_reg <= cd_hi_valid_next;
     cd_hi_reg       <= cd_hi_next;
-    ir_img_reg      <= ir_img_next;
   end
 
   assign st_free_slots = slot_cnt_reg;
@@ -732,8 +721,9 @@ module ojv_st_cap #(
   assign img_wr_en = pq_pop_live;
   assign img_wr_addr = pq_img_reg[pq_head_reg*IMG_W+:IMG_W];
 
-  assign img_ram_rd_en = ir_valid_reg;
-  assign img_ram_rd_addr = ir_img_reg;
+  // The image RAM is read in the request cycle, so its decode has a stage of its own
+  assign img_ram_rd_en = img_rd_valid;
+  assign img_ram_rd_addr = img_map_reg[(img_rd_ent*MAX_IMGS+{28'd0, img_rd_idx})*IMG_W+:IMG_W];
 
   assign lk_row = slot_map_reg[lk_ent*MAX_REGS*SLOT_W+:MAX_REGS*SLOT_W];
 

@@ -7,7 +7,10 @@
 // A line of an ordered indexed store also waits until no other ordered write
 // is in flight, so those writes reach memory in element order.
 // Per store we count writes in flight and report the store done once its last
-// item has passed and the count is zero.
+// item has passed and the count is zero. A coarse watchdog ages every entry
+// from its AW handshake; a timed-out entry is counted off for its store but
+// keeps its line and strobes, and so holds later overlapping writes, until
+// its late B frees it.
 `include "ojv_defs.vh"
 
 module ojv_st_wtrk #(
@@ -53,9 +56,12 @@ module ojv_st_wtrk #(
     output wire                       st_done_valid,
     output wire [$clog2(NUM_OPS)-1:0] st_done_ent,
 
-    output wire                           werr_valid,
-    output wire [                    3:0] werr_cause,
-    output wire [PA_W-$clog2(VLEN/8)-1:0] werr_line,
+    output wire                           err_valid,
+    output wire [         `OJV_LOG_W-1:0] err_cause,
+    output wire [PA_W-$clog2(VLEN/8)-1:0] err_line,
+    output wire [           AXI_ID_W-1:0] err_id,
+
+    input wire [15:0] wr_wdog_limit,
 
     output wire idle
 );
@@ -66,9 +72,10 @@ module ojv_st_wtrk #(
   localparam LINE_W = PA_W - ROT_W;
   localparam WID_W = $clog2(NUM_WIDS);
   localparam WCNT_W = WID_W + 1;
-  localparam [WCNT_W-1:0] WONE = 1;
-  localparam [3:0] WERR_SLVERR = 4'd1;
-  localparam [3:0] WERR_DECERR = 4'd2;
+  localparam AGE_W = 3;
+  localparam [AGE_W-1:0] AGE_ONE = 3'd1;
+  localparam [AGE_W-1:0] AGE_TIMEOUT = 3'd5;
+  localparam TICK_W = 14;
 
   // Tracker entries
   reg     [       NUM_WIDS-1:0] trk_valid_reg;
@@ -81,6 +88,18 @@ module ojv_st_wtrk #(
   reg     [ NUM_WIDS*ENT_W-1:0] trk_ent_next;
   reg     [       NUM_WIDS-1:0] trk_ord_reg;
   reg     [       NUM_WIDS-1:0] trk_ord_next;
+
+  // Write watchdog: tick counter, per-entry age, timed out, report pending
+  reg     [         TICK_W-1:0] tick_count_reg;
+  reg     [         TICK_W-1:0] tick_count_next;
+  reg     [       NUM_WIDS-1:0] aw_done_reg;
+  reg     [       NUM_WIDS-1:0] aw_done_next;
+  reg     [ NUM_WIDS*AGE_W-1:0] age_reg;
+  reg     [ NUM_WIDS*AGE_W-1:0] age_next;
+  reg     [       NUM_WIDS-1:0] timeout_reg;
+  reg     [       NUM_WIDS-1:0] timeout_next;
+  reg     [       NUM_WIDS-1:0] report_reg;
+  reg     [       NUM_WIDS-1:0] report_next;
 
   // AW and W being presented
   reg                           out_valid_reg;
@@ -108,12 +127,14 @@ module ojv_st_wtrk #(
   reg                           done_valid_next;
   reg     [          ENT_W-1:0] done_ent_reg;
   reg     [          ENT_W-1:0] done_ent_next;
-  reg                           werr_valid_reg;
-  reg                           werr_valid_next;
-  reg     [                3:0] werr_cause_reg;
-  reg     [                3:0] werr_cause_next;
-  reg     [         LINE_W-1:0] werr_line_reg;
-  reg     [         LINE_W-1:0] werr_line_next;
+  reg                           err_valid_reg;
+  reg                           err_valid_next;
+  reg     [     `OJV_LOG_W-1:0] err_cause_reg;
+  reg     [     `OJV_LOG_W-1:0] err_cause_next;
+  reg     [         LINE_W-1:0] err_line_reg;
+  reg     [         LINE_W-1:0] err_line_next;
+  reg     [          WID_W-1:0] err_id_reg;
+  reg     [          WID_W-1:0] err_id_next;
 
   reg     [       NUM_WIDS-1:0] overlap;
   reg                           conflict;
@@ -126,8 +147,16 @@ module ojv_st_wtrk #(
   reg                           b_fire;
   reg     [          WID_W-1:0] b_id;
   reg     [          ENT_W-1:0] b_ent;
+  reg                           b_late;
+  reg                           b_error;
+  reg                           aw_fire;
+  reg                           tick;
+  reg                           report_pick_valid;
+  reg     [          WID_W-1:0] report_pick;
+  reg                           report_send;
   reg     [        NUM_OPS-1:0] cnt_inc;
   reg     [        NUM_OPS-1:0] cnt_dec;
+  reg     [        NUM_OPS-1:0] cnt_timeout;
   reg                           done_pick_valid;
   reg     [          ENT_W-1:0] done_pick;
   integer                       i;
@@ -142,8 +171,9 @@ module ojv_st_wtrk #(
     ord_busy = |(trk_valid_reg & trk_ord_reg);
     id_valid = 1'b0;
     id_pick  = {WID_W{1'b0}};
+    // An entry with its timeout report pending keeps its line for the report
     for (i = NUM_WIDS - 1; i >= 0; i = i - 1) begin
-      if (!trk_valid_reg[i]) begin
+      if (!trk_valid_reg[i] && !report_reg[i]) begin
         id_valid = 1'b1;
         id_pick  = i[WID_W-1:0];
       end
@@ -154,33 +184,93 @@ module ojv_st_wtrk #(
     b_fire = m_axi_bvalid & rst_n;
     b_id = m_axi_bid[WID_W-1:0];
     b_ent = trk_ent_reg[b_id*ENT_W+:ENT_W];
+    b_late = timeout_reg[b_id];
+    b_error = b_fire & ~b_late & ((m_axi_bresp == `OJV_AXI_SLVERR) ||
+        (m_axi_bresp == `OJV_AXI_DECERR));
+    aw_fire = m_axi_awvalid & m_axi_awready;
+
+    // Tick every limit/4 + 1 cycles; a limit of 0 stops the watchdog
+    tick = (wr_wdog_limit != 16'd0) && (tick_count_reg >= wr_wdog_limit[15:2]);
+    tick_count_next = tick_count_reg + 1'b1;
+    if (tick || (wr_wdog_limit == 16'd0)) begin
+      tick_count_next = {TICK_W{1'b0}};
+    end
+
+    // Timeout reports, lowest entry first, after any B error of the cycle
+    report_pick_valid = 1'b0;
+    report_pick = {WID_W{1'b0}};
+    for (i = NUM_WIDS - 1; i >= 0; i = i - 1) begin
+      if (report_reg[i]) begin
+        report_pick_valid = 1'b1;
+        report_pick = i[WID_W-1:0];
+      end
+    end
+    report_send = report_pick_valid & ~b_error;
   end
 
   always @* begin
-    trk_valid_next  = trk_valid_reg;
-    trk_line_next   = trk_line_reg;
-    trk_strb_next   = trk_strb_reg;
-    trk_ent_next    = trk_ent_reg;
-    trk_ord_next    = trk_ord_reg;
-    out_id_next     = out_id_reg;
-    out_line_next   = out_line_reg;
-    out_strb_next   = out_strb_reg;
-    out_data_next   = out_data_reg;
-    wcount_next     = wcount_reg;
-    ended_next      = ended_reg;
-    werr_valid_next = 1'b0;
-    werr_cause_next = (m_axi_bresp == `OJV_AXI_DECERR) ? WERR_DECERR : WERR_SLVERR;
-    werr_line_next  = trk_line_reg[b_id*LINE_W+:LINE_W];
+    trk_valid_next = trk_valid_reg;
+    trk_line_next = trk_line_reg;
+    trk_strb_next = trk_strb_reg;
+    trk_ent_next = trk_ent_reg;
+    trk_ord_next = trk_ord_reg;
+    out_id_next = out_id_reg;
+    out_line_next = out_line_reg;
+    out_strb_next = out_strb_reg;
+    out_data_next = out_data_reg;
+    wcount_next = wcount_reg;
+    ended_next = ended_reg;
+    aw_done_next = aw_done_reg;
+    age_next = age_reg;
+    timeout_next = timeout_reg;
+    report_next = report_reg;
+    err_valid_next = b_error | report_send;
+    err_cause_next  = (m_axi_bresp == `OJV_AXI_DECERR) ? `OJV_LOG_BRESP_DECERR :
+        `OJV_LOG_BRESP_SLVERR;
+    err_line_next = trk_line_reg[b_id*LINE_W+:LINE_W];
+    err_id_next = b_id;
+    if (!b_error) begin
+      err_cause_next = `OJV_LOG_WR_TIMEOUT;
+      err_line_next  = trk_line_reg[report_pick*LINE_W+:LINE_W];
+      err_id_next    = report_pick;
+    end
 
     // Handshakes of the line on the bus
-    aw_pend_next    = aw_pend_reg & ~m_axi_awready;
-    w_pend_next     = w_pend_reg & ~m_axi_wready;
-    out_valid_next  = out_valid_reg & (aw_pend_next | w_pend_next);
+    aw_pend_next   = aw_pend_reg & ~m_axi_awready;
+    w_pend_next    = w_pend_reg & ~m_axi_wready;
+    out_valid_next = out_valid_reg & (aw_pend_next | w_pend_next);
 
-    cnt_inc         = {NUM_OPS{1'b0}};
-    cnt_dec         = {NUM_OPS{1'b0}};
+    cnt_inc        = {NUM_OPS{1'b0}};
+    cnt_dec        = {NUM_OPS{1'b0}};
+    cnt_timeout    = {NUM_OPS{1'b0}};
+
+    // Ageing; a B in the tick cycle wins over the timeout
+    for (i = 0; i < NUM_WIDS; i = i + 1) begin
+      if (tick && trk_valid_reg[i] && aw_done_reg[i] && !timeout_reg[i] &&
+          !(b_fire && (b_id == i[WID_W-1:0]))) begin
+        age_next[i*AGE_W+:AGE_W] = age_reg[i*AGE_W+:AGE_W] + AGE_ONE;
+        if (age_reg[i*AGE_W+:AGE_W] + AGE_ONE == AGE_TIMEOUT) begin
+          timeout_next[i] = 1'b1;
+          report_next[i]  = 1'b1;
+        end
+      end
+    end
+    if (aw_fire) begin
+      aw_done_next[out_id_reg] = 1'b1;
+      age_next[out_id_reg*AGE_W+:AGE_W] = {AGE_W{1'b0}};
+    end
+
+    // The store counts a timed-out write as finished when its report goes out
+    if (report_send) begin
+      report_next[report_pick] = 1'b0;
+      cnt_timeout[trk_ent_reg[report_pick*ENT_W+:ENT_W]] = 1'b1;
+    end
+
     if (move) begin
       trk_valid_next[id_pick] = 1'b1;
+      aw_done_next[id_pick] = 1'b0;
+      age_next[id_pick*AGE_W+:AGE_W] = {AGE_W{1'b0}};
+      timeout_next[id_pick] = 1'b0;
       trk_line_next[id_pick*LINE_W+:LINE_W] = q_line;
       trk_strb_next[id_pick*VLENB+:VLENB] = q_strb;
       trk_ent_next[id_pick*ENT_W+:ENT_W] = q_ent;
@@ -198,18 +288,15 @@ module ojv_st_wtrk #(
       ended_next[q_ent] = 1'b1;
     end
 
-    // Write responses
+    // Write responses; a late B only frees its entry
     if (b_fire) begin
       trk_valid_next[b_id] = 1'b0;
-      cnt_dec[b_ent] = 1'b1;
-      werr_valid_next = (m_axi_bresp == `OJV_AXI_SLVERR) || (m_axi_bresp == `OJV_AXI_DECERR);
+      cnt_dec[b_ent] = ~b_late;
     end
     for (i = 0; i < NUM_OPS; i = i + 1) begin
-      if (cnt_inc[i] && !cnt_dec[i]) begin
-        wcount_next[i*WCNT_W+:WCNT_W] = wcount_reg[i*WCNT_W+:WCNT_W] + WONE;
-      end else if (!cnt_inc[i] && cnt_dec[i]) begin
-        wcount_next[i*WCNT_W+:WCNT_W] = wcount_reg[i*WCNT_W+:WCNT_W] - WONE;
-      end
+      wcount_next[i*WCNT_W+:WCNT_W] = wcount_reg[i*WCNT_W+:WCNT_W] +
+          {{(WCNT_W - 1) {1'b0}}, cnt_inc[i]} - {{(WCNT_W - 1) {1'b0}}, cnt_dec[i]} -
+          {{(WCNT_W - 1) {1'b0}}, cnt_timeout[i]};
     end
 
     // Store end, one per cycle
@@ -237,7 +324,12 @@ module ojv_st_wtrk #(
       wcount_reg     <= {(NUM_OPS * WCNT_W) {1'b0}};
       ended_reg      <= {NUM_OPS{1'b0}};
       done_valid_reg <= 1'b0;
-      werr_valid_reg <= 1'b0;
+      err_valid_reg  <= 1'b0;
+      tick_count_reg <= {TICK_W{1'b0}};
+      aw_done_reg    <= {NUM_WIDS{1'b0}};
+      age_reg        <= {(NUM_WIDS * AGE_W) {1'b0}};
+      timeout_reg    <= {NUM_WIDS{1'b0}};
+      report_reg     <= {NUM_WIDS{1'b0}};
     end else begin
       trk_valid_reg  <= trk_valid_next;
       out_valid_reg  <= out_valid_next;
@@ -246,45 +338,53 @@ module ojv_st_wtrk #(
       wcount_reg     <= wcount_next;
       ended_reg      <= ended_next;
       done_valid_reg <= done_valid_next;
-      werr_valid_reg <= werr_valid_next;
+      err_valid_reg  <= err_valid_next;
+      tick_count_reg <= tick_count_next;
+      aw_done_reg    <= aw_done_next;
+      age_reg        <= age_next;
+      timeout_reg    <= timeout_next;
+      report_reg     <= report_next;
     end
   end
 
   // Payload registers, not reset
   always @(posedge clk) begin
-    trk_line_reg   <= trk_line_next;
-    trk_strb_reg   <= trk_strb_next;
-    trk_ent_reg    <= trk_ent_next;
-    trk_ord_reg    <= trk_ord_next;
-    out_id_reg     <= out_id_next;
-    out_line_reg   <= out_line_next;
-    out_strb_reg   <= out_strb_next;
-    out_data_reg   <= out_data_next;
-    done_ent_reg   <= done_ent_next;
-    werr_cause_reg <= werr_cause_next;
-    werr_line_reg  <= werr_line_next;
+    trk_line_reg  <= trk_line_next;
+    trk_strb_reg  <= trk_strb_next;
+    trk_ent_reg   <= trk_ent_next;
+    trk_ord_reg   <= trk_ord_next;
+    out_id_reg    <= out_id_next;
+    out_line_reg  <= out_line_next;
+    out_strb_reg  <= out_strb_next;
+    out_data_reg  <= out_data_next;
+    done_ent_reg  <= done_ent_next;
+    err_cause_reg <= err_cause_next;
+    err_line_reg  <= err_line_next;
+    err_id_reg    <= err_id_next;
   end
 
-  assign q_ready       = pop;
+  assign q_ready = pop;
 
   assign m_axi_awvalid = rst_n & out_valid_reg & aw_pend_reg;
-  assign m_axi_awid    = {{(AXI_ID_W - WID_W) {1'b0}}, out_id_reg};
-  assign m_axi_awaddr  = {out_line_reg, {ROT_W{1'b0}}};
-  assign m_axi_awlen   = 8'd0;
-  assign m_axi_awsize  = ROT_W[2:0];
+  assign m_axi_awid = {{(AXI_ID_W - WID_W) {1'b0}}, out_id_reg};
+  assign m_axi_awaddr = {out_line_reg, {ROT_W{1'b0}}};
+  assign m_axi_awlen = 8'd0;
+  assign m_axi_awsize = ROT_W[2:0];
   assign m_axi_awburst = 2'b01;
-  assign m_axi_wvalid  = rst_n & out_valid_reg & w_pend_reg;
-  assign m_axi_wdata   = out_data_reg;
-  assign m_axi_wstrb   = out_strb_reg;
-  assign m_axi_wlast   = 1'b1;
-  assign m_axi_bready  = rst_n;
+  assign m_axi_wvalid = rst_n & out_valid_reg & w_pend_reg;
+  assign m_axi_wdata = out_data_reg;
+  assign m_axi_wstrb = out_strb_reg;
+  assign m_axi_wlast = 1'b1;
+  assign m_axi_bready = rst_n;
 
   assign st_done_valid = done_valid_reg;
-  assign st_done_ent   = done_ent_reg;
-  assign werr_valid    = werr_valid_reg;
-  assign werr_cause    = werr_cause_reg;
-  assign werr_line     = werr_line_reg;
+  assign st_done_ent = done_ent_reg;
+  assign err_valid = err_valid_reg;
+  assign err_cause = err_cause_reg;
+  assign err_line = err_line_reg;
+  assign err_id = {{(AXI_ID_W - WID_W) {1'b0}}, err_id_reg};
 
-  assign idle          = (trk_valid_reg == {NUM_WIDS{1'b0}}) & ~out_valid_reg;
+  assign idle          = (trk_valid_reg == {NUM_WIDS{1'b0}}) & ~out_valid_reg &
+      (report_reg == {NUM_WIDS{1'b0}});
 
 endmodule

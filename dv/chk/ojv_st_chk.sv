@@ -63,11 +63,17 @@ module ojv_st_chk #(
     input wire                m_axi_bvalid,
     input wire                m_axi_bready,
     input wire [AXI_ID_W-1:0] m_axi_bid,
+    input wire [         1:0] m_axi_bresp,
 
     input wire                       st_done_valid,
     input wire [$clog2(NUM_OPS)-1:0] st_done_ent,
-    input wire                       werr_valid,
-    input wire [                3:0] werr_cause,
+    input wire                       wtrk_err_valid,
+    input wire [     `OJV_LOG_W-1:0] wtrk_err_cause,
+    input wire                       wtrk_err_id_valid,
+    input wire [       AXI_ID_W-1:0] wtrk_err_id,
+    input wire                       asm_err_valid,
+    input wire [     `OJV_LOG_W-1:0] asm_err_cause,
+    input wire                       asm_err_id_valid,
     input wire                       idle,
 
     // Internal state passed in by the bind
@@ -89,12 +95,22 @@ module ojv_st_chk #(
     input wire [                      NUM_WIDS-1:0] trk_ord,
     input wire                                      ord_held,
     input wire [                             8-1:0] list_rels,
-    input wire                                      list_issue
+    input wire                                      list_issue,
+    input wire                                      push_suppress,
+    input wire [                        VLEN/8-1:0] push_strb,
+    input wire [                      NUM_WIDS-1:0] trk_timeout,
+    input wire [                      NUM_WIDS-1:0] trk_report,
+    input wire                                      held_by_timeout
 );
 
   localparam VLENB = VLEN / 8;
   localparam LINE_W = PA_W - $clog2(VLENB);
   localparam WCNT_W = $clog2(NUM_WIDS) + 1;
+  localparam WID_W = $clog2(NUM_WIDS);
+
+  wire [NUM_WIDS-1:0] b_mask = m_axi_bvalid ? (NUM_WIDS'(1) << m_axi_bid[WID_W-1:0]) : '0;
+  wire b_late = m_axi_bvalid && trk_timeout[m_axi_bid[WID_W-1:0]];
+  wire b_error = m_axi_bvalid && !b_late && m_axi_bresp[1];
 
   // Bookkeeping sums
   function automatic int slot_owned_total();
@@ -247,7 +263,7 @@ module ojv_st_chk #(
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n && reset_seen
     |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready && !m_vrfb_valid && !pa_st_req_valid &&
-        !sl_ready && !cap_done_valid && !st_done_valid && !werr_valid);
+        !sl_ready && !cap_done_valid && !st_done_valid && !wtrk_err_valid && !asm_err_valid);
 
   // Queues
   a_line_q_no_overflow :
@@ -281,12 +297,77 @@ module ojv_st_chk #(
   // Write tracker
   a_tracker_disjoint :
   assert property (@(posedge clk) disable iff (!rst_n) tracker_disjoint());
+  // A timed-out write stops counting for its store once its report has gone out
   a_tracker_count :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(trk_valid) == wcount_total());
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      (trk_valid & ~trk_timeout) | trk_report
+  ) == wcount_total());
   a_ord_one_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(trk_valid & trk_ord) <= 1);
   a_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) idle |-> trk_valid == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) idle |-> trk_valid == '0 && trk_report == '0);
+
+  // Write watchdog: an entry leaves only at its own B, a timed-out one keeps
+  // its line and strobes, and an entry waiting to report is not reused
+  a_freed_by_b :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> ($past(
+      trk_valid & ~b_mask
+  ) & ~trk_valid) == '0);
+  a_report_not_reused :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> (trk_valid & ~$past(
+      trk_valid
+  ) & $past(
+      trk_report
+  )) == '0);
+  a_timeout_is_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (trk_report & ~trk_timeout) == '0);
+  for (genvar w = 0; w < NUM_WIDS; w++) begin : g_wdog
+    a_timeout_keeps_line :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      trk_valid[w] && trk_timeout[w] && !b_mask[w]
+      |=> trk_valid[w] && $stable(
+        trk_line[w*LINE_W+:LINE_W]
+    ) && $stable(
+        trk_strb[w*VLENB+:VLENB]
+    ));
+  end
+
+  // Error reports: one per cycle per source, none lost, none from a late B
+  a_b_error_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    b_error |=> wtrk_err_valid && wtrk_err_id == $past(
+      m_axi_bid
+  ) && wtrk_err_cause == ($past(
+      m_axi_bresp[0]
+  ) ? `OJV_LOG_BRESP_DECERR : `OJV_LOG_BRESP_SLVERR));
+  a_late_b_silent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    b_late |=> !wtrk_err_valid || wtrk_err_cause == `OJV_LOG_WR_TIMEOUT);
+  a_timeout_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk_report != '0 && !b_error |=> wtrk_err_valid && wtrk_err_cause == `OJV_LOG_WR_TIMEOUT &&
+        ($past(
+      trk_report
+  ) & ~trk_report) == (NUM_WIDS'(1) << wtrk_err_id[WID_W-1:0]));
+  a_wtrk_err_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wtrk_err_valid |-> wtrk_err_id_valid && wtrk_err_id < NUM_WIDS &&
+        (wtrk_err_cause == `OJV_LOG_BRESP_SLVERR || wtrk_err_cause == `OJV_LOG_BRESP_DECERR ||
+         wtrk_err_cause == `OJV_LOG_WR_TIMEOUT));
+
+  // A line with a bad slot byte leaves without strobes, so it never shows AW
+  a_suppressed_no_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n) line_q_push && push_suppress |-> push_strb == '0);
+  a_suppressed_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    line_q_push && push_suppress |=> asm_err_valid && asm_err_cause == `OJV_LOG_SLOT_DBE &&
+        !asm_err_id_valid);
+  a_asm_err_only_suppressed :
+  assert property (@(posedge clk) disable iff (!rst_n) asm_err_valid |-> $past(
+      line_q_push && push_suppress
+  ));
+  a_wstrb_nonzero :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> m_axi_wstrb != '0);
 
   // Kill: killed stores report nothing, perform items are never killed
   a_cap_done_live :
@@ -301,9 +382,6 @@ module ojv_st_chk #(
   a_cap_order :
   assert property (@(posedge clk) disable iff (!rst_n)
     cap_done_valid && cap_lo_valid && cap_hi_valid |-> cap_lo <= cap_hi);
-  a_werr_cause :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    werr_valid |-> werr_cause == 4'd1 || werr_cause == 4'd2);
 
   // Coverage
   c_line_held :
@@ -316,6 +394,14 @@ module ojv_st_chk #(
   cover property (@(posedge clk) disable iff (!rst_n) ord_held);
   c_list_multi_slot :
   cover property (@(posedge clk) disable iff (!rst_n) list_issue && $countones(list_rels) > 1);
+  c_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n) wtrk_err_valid && wtrk_err_cause == `OJV_LOG_WR_TIMEOUT);
+  c_late_b :
+  cover property (@(posedge clk) disable iff (!rst_n) b_late);
+  c_held_by_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n) held_by_timeout);
+  c_suppressed :
+  cover property (@(posedge clk) disable iff (!rst_n) line_q_push && push_suppress);
   c_end_item :
   cover property (@(posedge clk) disable iff (!rst_n) sl_valid && sl_ready && sl_end && sl_bmask == '0);
 
@@ -376,10 +462,16 @@ bind ojv_st ojv_st_chk #(
     .m_axi_bvalid     (m_axi_bvalid),
     .m_axi_bready     (m_axi_bready),
     .m_axi_bid        (m_axi_bid),
+    .m_axi_bresp      (m_axi_bresp),
     .st_done_valid    (st_done_valid),
     .st_done_ent      (st_done_ent),
-    .werr_valid       (werr_valid),
-    .werr_cause       (werr_cause),
+    .wtrk_err_valid   (wtrk_err_valid),
+    .wtrk_err_cause   (wtrk_err_cause),
+    .wtrk_err_id_valid(wtrk_err_id_valid),
+    .wtrk_err_id      (wtrk_err_id),
+    .asm_err_valid    (asm_err_valid),
+    .asm_err_cause    (asm_err_cause),
+    .asm_err_id_valid (asm_err_id_valid),
     .idle             (idle),
     .line_q_push      (u_asm.sh_valid_reg),
     .line_q_push_ready(u_asm.q_in_ready),
@@ -399,5 +491,10 @@ bind ojv_st ojv_st_chk #(
     .trk_ord          (u_wtrk.trk_ord_reg),
     .ord_held         (u_wtrk.q_valid & u_wtrk.q_is_line & u_wtrk.q_ord & u_wtrk.ord_busy),
     .list_rels        (u_asm.in_rels_reg),
-    .list_issue       (u_asm.issue & u_asm.in_list_reg)
+    .list_issue       (u_asm.issue & u_asm.in_list_reg),
+    .push_suppress    (u_asm.suppress),
+    .push_strb        (u_asm.q_in[VLEN+:VLEN/8]),
+    .trk_timeout      (u_wtrk.timeout_reg),
+    .trk_report       (u_wtrk.report_reg),
+    .held_by_timeout  (u_wtrk.q_valid & u_wtrk.q_is_line & |(u_wtrk.overlap & u_wtrk.timeout_reg))
 );

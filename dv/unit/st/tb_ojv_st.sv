@@ -1,5 +1,5 @@
 // Unit testbench of ojv_st
-// Run: verilator --binary --timing --assert -j 0 -Wno-fatal --x-initial unique --x-assign unique +incdir+rtl rtl/ojv_st.v rtl/ojv_st_cap.v rtl/ojv_st_asm.v rtl/ojv_st_wtrk.v rtl/ojv_fifo.v rtl/ojv_ram_1r1w.v dv/chk/ojv_st_chk.sv dv/unit/st/tb_ojv_st.sv --top-module tb_ojv_st -Mdir build/st/tb && build/st/tb/Vtb_ojv_st +verilator+rand+reset+2 +verilator+seed+1
+// Run: dv/unit/run_unit.sh st
 `include "ojv_defs.vh"
 
 module tb_ojv_st;
@@ -54,6 +54,7 @@ module tb_ojv_st;
   reg  [            2:0] img_rd_ent;
   reg  [            3:0] img_rd_idx;
   wire [       VLEN-1:0] img_rd_data;
+  wire [            7:0] img_rd_bad;
   reg                    sl_valid;
   wire                   sl_ready;
   reg                    sl_end;
@@ -86,6 +87,16 @@ module tb_ojv_st;
   wire                   werr_valid;
   wire [            3:0] werr_cause;
   wire [     LINE_W-1:0] werr_line;
+  wire                   werr_id_valid;
+  wire [   AXI_ID_W-1:0] werr_id;
+  wire                   asm_err_valid;
+  wire [            3:0] asm_err_cause;
+  wire [     LINE_W-1:0] asm_err_line;
+  wire                   asm_err_id_valid;
+  wire [   AXI_ID_W-1:0] asm_err_id;
+  wire [            3:0] ce_sd_count;
+  wire [            3:0] ce_oi_count;
+  reg  [           15:0] wdog_limit = 16'h1000;
   wire                   idle;
 
   ojv_st #(
@@ -97,68 +108,78 @@ module tb_ojv_st;
       .PA_W     (PA_W),
       .AXI_ID_W (AXI_ID_W)
   ) dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .kill_valid     (kill_valid),
-      .kill_ent       (kill_ent),
-      .st_free_slots  (st_free_slots),
-      .st_free_imgs   (st_free_imgs),
-      .st_alloc_valid (st_alloc_valid),
-      .st_alloc_ent   (st_alloc_ent),
-      .st_alloc_rec   (st_alloc_rec),
-      .st_alloc_split (st_alloc_split),
-      .cap_done_valid (cap_done_valid),
-      .cap_done_ent   (cap_done_ent),
-      .cap_lo_valid   (cap_lo_valid),
-      .cap_lo         (cap_lo),
-      .cap_hi_valid   (cap_hi_valid),
-      .cap_hi         (cap_hi),
-      .m_vrfb_valid   (m_vrfb_valid),
-      .m_vrfb_reg     (m_vrfb_reg),
-      .s_vrfb_data    (s_vrfb_data),
-      .pa_st_req_valid(pa_st_req_valid),
-      .pa_st_req_ready(pa_st_req_ready),
-      .pa_st_req_reg  (pa_st_req_reg),
-      .pa_st_rsp_valid(pa_st_rsp_valid),
-      .s_vrfa_data    (s_vrfa_data),
-      .img_rd_valid   (img_rd_valid),
-      .img_rd_ent     (img_rd_ent),
-      .img_rd_idx     (img_rd_idx),
-      .img_rd_data    (img_rd_data),
-      .sl_valid       (sl_valid),
-      .sl_ready       (sl_ready),
-      .sl_end         (sl_end),
-      .sl_ent         (sl_ent),
-      .sl_line        (sl_line),
-      .sl_bmask       (sl_bmask),
-      .sl_rel         (sl_rel),
-      .sl_rot         (sl_rot),
-      .sl_list        (sl_list),
-      .sl_ord         (sl_ord),
-      .sl_pieces      (sl_pieces),
-      .m_axi_awvalid  (m_axi_awvalid),
-      .m_axi_awready  (m_axi_awready),
-      .m_axi_awid     (m_axi_awid),
-      .m_axi_awaddr   (m_axi_awaddr),
-      .m_axi_awlen    (m_axi_awlen),
-      .m_axi_awsize   (m_axi_awsize),
-      .m_axi_awburst  (m_axi_awburst),
-      .m_axi_wvalid   (m_axi_wvalid),
-      .m_axi_wready   (m_axi_wready),
-      .m_axi_wdata    (m_axi_wdata),
-      .m_axi_wstrb    (m_axi_wstrb),
-      .m_axi_wlast    (m_axi_wlast),
-      .m_axi_bvalid   (m_axi_bvalid),
-      .m_axi_bready   (m_axi_bready),
-      .m_axi_bid      (m_axi_bid),
-      .m_axi_bresp    (m_axi_bresp),
-      .st_done_valid  (st_done_valid),
-      .st_done_ent    (st_done_ent),
-      .werr_valid     (werr_valid),
-      .werr_cause     (werr_cause),
-      .werr_line      (werr_line),
-      .wr_wdog_limit  (16'h1000),
-      .idle           (idle)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .kill_valid       (kill_valid),
+      .kill_ent         (kill_ent),
+      .st_free_slots    (st_free_slots),
+      .st_free_imgs     (st_free_imgs),
+      .st_alloc_valid   (st_alloc_valid),
+      .st_alloc_ent     (st_alloc_ent),
+      .st_alloc_rec     (st_alloc_rec),
+      .st_alloc_split   (st_alloc_split),
+      .cap_done_valid   (cap_done_valid),
+      .cap_done_ent     (cap_done_ent),
+      .cap_lo_valid     (cap_lo_valid),
+      .cap_lo           (cap_lo),
+      .cap_hi_valid     (cap_hi_valid),
+      .cap_hi           (cap_hi),
+      .m_vrfb_valid     (m_vrfb_valid),
+      .m_vrfb_reg       (m_vrfb_reg),
+      .s_vrfb_data      (s_vrfb_data),
+      .pa_st_req_valid  (pa_st_req_valid),
+      .pa_st_req_ready  (pa_st_req_ready),
+      .pa_st_req_reg    (pa_st_req_reg),
+      .pa_st_rsp_valid  (pa_st_rsp_valid),
+      .s_vrfa_data      (s_vrfa_data),
+      .img_rd_valid     (img_rd_valid),
+      .img_rd_ent       (img_rd_ent),
+      .img_rd_idx       (img_rd_idx),
+      .img_rd_data      (img_rd_data),
+      .img_rd_bad       (img_rd_bad),
+      .sl_valid         (sl_valid),
+      .sl_ready         (sl_ready),
+      .sl_end           (sl_end),
+      .sl_ent           (sl_ent),
+      .sl_line          (sl_line),
+      .sl_bmask         (sl_bmask),
+      .sl_rel           (sl_rel),
+      .sl_rot           (sl_rot),
+      .sl_list          (sl_list),
+      .sl_ord           (sl_ord),
+      .sl_pieces        (sl_pieces),
+      .m_axi_awvalid    (m_axi_awvalid),
+      .m_axi_awready    (m_axi_awready),
+      .m_axi_awid       (m_axi_awid),
+      .m_axi_awaddr     (m_axi_awaddr),
+      .m_axi_awlen      (m_axi_awlen),
+      .m_axi_awsize     (m_axi_awsize),
+      .m_axi_awburst    (m_axi_awburst),
+      .m_axi_wvalid     (m_axi_wvalid),
+      .m_axi_wready     (m_axi_wready),
+      .m_axi_wdata      (m_axi_wdata),
+      .m_axi_wstrb      (m_axi_wstrb),
+      .m_axi_wlast      (m_axi_wlast),
+      .m_axi_bvalid     (m_axi_bvalid),
+      .m_axi_bready     (m_axi_bready),
+      .m_axi_bid        (m_axi_bid),
+      .m_axi_bresp      (m_axi_bresp),
+      .st_done_valid    (st_done_valid),
+      .st_done_ent      (st_done_ent),
+      .wtrk_err_valid   (werr_valid),
+      .wtrk_err_cause   (werr_cause),
+      .wtrk_err_line    (werr_line),
+      .wtrk_err_id_valid(werr_id_valid),
+      .wtrk_err_id      (werr_id),
+      .asm_err_valid    (asm_err_valid),
+      .asm_err_cause    (asm_err_cause),
+      .asm_err_line     (asm_err_line),
+      .asm_err_id_valid (asm_err_id_valid),
+      .asm_err_id       (asm_err_id),
+      .ce_sd_count      (ce_sd_count),
+      .ce_oi_count      (ce_oi_count),
+      .wr_wdog_limit    (wdog_limit),
+      .idle             (idle)
   );
 
   // Results
@@ -250,6 +271,38 @@ module tb_ojv_st;
   int err_pct = 10;
   int werr_exp_q[$];
   logic [LINE_W-1:0] werr_line_q[$];
+  int werr_id_q[$];
+
+  // Write watchdog: AW cycle, timed out, held B responses
+  int fly_aw_cycle[NUM_WIDS];
+  bit fly_tmo[NUM_WIDS];
+  bit fly_overdue[NUM_WIDS];
+  int hold_pct = 0;
+  int hold_min = 150;
+  int hold_max = 250;
+  int timeouts_seen = 0;
+  int late_bs = 0;
+  int late_b_errors = 0;
+  int tmo_held_cycles = 0;
+
+  // SECDED errors planted in the RAM models: granule masks per register and image
+  bit [7:0] sd_sbe[NUM_OPS][8];
+  bit [7:0] sd_dbe[NUM_OPS][8];
+  bit [7:0] oi_sbe[NUM_OPS][MAX_IMG];
+  bit [7:0] oi_dbe[NUM_OPS][MAX_IMG];
+  bit [7:0] touched_regs[NUM_OPS];
+  int inj_pct = 0;
+  int ce_sd_exp = 0;
+  int ce_sd_got = 0;
+  int ce_oi_exp = 0;
+  int ce_oi_got = 0;
+  int slot_sbes = 0;
+  int slot_dbes = 0;
+  int img_sbes = 0;
+  int img_dbes = 0;
+  int bad_img_reads = 0;
+  int lines_dropped = 0;
+  logic [LINE_W-1:0] asm_exp_line[$];
   int writes_seen = 0;
   int holds_seen = 0;
   int held_cycles = 0;
@@ -272,6 +325,7 @@ module tb_ojv_st;
 
   // Image read checks
   logic [VLEN-1:0] ir_exp[$];
+  bit [7:0] ir_bad[$];
   int ir_due[$];
 
   // Traffic knobs
@@ -705,6 +759,111 @@ module tb_ojv_st;
     return 1'b0;
   endfunction
 
+  // Flip one or two bits of granule g in the RAM model of a slot or an image
+  task automatic flip_bits(input bit image, input int addr, input int g, input int nbits);
+    int pos[2];
+    int b;
+    pos[0] = $urandom_range(0, 71);
+    pos[1] = (pos[0] + $urandom_range(1, 71)) % 72;
+    for (int n = 0; n < nbits; n++) begin
+      b = (pos[n] < 64) ? g * 64 + pos[n] : VLEN + g * 8 + pos[n] - 64;
+      if (image) dut.u_img_ram.mem_reg[addr][b] = ~dut.u_img_ram.mem_reg[addr][b];
+      else dut.u_slot_ram.mem_reg[addr][b] = ~dut.u_slot_ram.mem_reg[addr][b];
+    end
+  endtask
+
+  // Plant single- and double-bit errors in a captured store's slots and images
+  task automatic inject(input int e);
+    int r;
+    int g;
+    int addr;
+    bit dbe;
+    for (int n = $urandom_range(1, 3); n > 0; n--) begin
+      g   = $urandom_range(0, 7);
+      dbe = ($urandom_range(0, 3) == 0);
+      if (st_nimg[e] > 0 && $urandom_range(0, 2) == 0) begin
+        r = $urandom_range(0, st_nimg[e] - 1);
+        if (oi_sbe[e][r][g] || oi_dbe[e][r][g]) continue;
+        addr = int'(dut.u_cap.img_map_reg[(e*MAX_IMG+r)*4+:4]);
+        flip_bits(1'b1, addr, g, dbe ? 2 : 1);
+        if (dbe) begin
+          oi_dbe[e][r][g] = 1'b1;
+          img_dbes++;
+        end else begin
+          oi_sbe[e][r][g] = 1'b1;
+          img_sbes++;
+        end
+      end else begin
+        r = $urandom_range(0, st_nregs[e] - 1);
+        if (sd_sbe[e][r][g] || sd_dbe[e][r][g]) continue;
+        addr = int'(dut.u_cap.slot_map_reg[(e*8+r)*5+:5]);
+        flip_bits(1'b0, addr, g, dbe ? 2 : 1);
+        if (dbe) begin
+          sd_dbe[e][r][g] = 1'b1;
+          slot_dbes++;
+        end else begin
+          sd_sbe[e][r][g] = 1'b1;
+          slot_sbes++;
+        end
+      end
+    end
+  endtask
+
+  // A contiguous line is dropped when a strobed byte comes from a bad granule
+  function automatic bit contig_line_bad(int e, logic [LINE_W-1:0] line, logic [VLENB-1:0] bm);
+    logic [63:0] d;
+    for (int k = 0; k < VLENB; k++) begin
+      if (bm[k]) begin
+        d = {line, 6'd0} + 64'(k) - st_base[e];
+        if (sd_dbe[e][d>>6][(d&63)>>3]) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Same for a list line, where the last piece on a byte supplies it
+  function automatic bit list_line_bad(int e, logic [`OJV_PCS_W-1:0] pcs);
+    int src_rel[VLENB];
+    int src_byte[VLENB];
+    bit [VLENB-1:0] used;
+    logic [`OJV_PC_W-1:0] pc;
+    used = '0;
+    for (int p = 0; p < `OJV_PIECES; p++) begin
+      pc = pcs[p*`OJV_PC_W+:`OJV_PC_W];
+      if (pc[`OJV_PC_VALID]) begin
+        for (int b = 0; b <= int'(pc[`OJV_PC_LEN]); b++) begin
+          used[int'(pc[`OJV_PC_OFF])+b] = 1'b1;
+          src_rel[int'(pc[`OJV_PC_OFF])+b] = int'(pc[`OJV_PC_REL]);
+          src_byte[int'(pc[`OJV_PC_OFF])+b] = int'(pc[`OJV_PC_RBY]) + b;
+        end
+      end
+    end
+    for (int k = 0; k < VLENB; k++) begin
+      if (used[k] && sd_dbe[e][src_rel[k]][src_byte[k]>>3]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Corrected granules met by a list line: one read per distinct register
+  function automatic int list_line_ce(int e, logic [`OJV_PCS_W-1:0] pcs);
+    bit [7:0] rels;
+    logic [`OJV_PC_W-1:0] pc;
+    int n;
+    rels = '0;
+    n = 0;
+    for (int p = 0; p < `OJV_PIECES; p++) begin
+      pc = pcs[p*`OJV_PC_W+:`OJV_PC_W];
+      if (pc[`OJV_PC_VALID]) rels[pc[`OJV_PC_REL]] = 1'b1;
+    end
+    for (int r = 0; r < 8; r++) if (rels[r]) n += $countones(sd_sbe[e][r]);
+    return n;
+  endfunction
+
+  function automatic bit any_in_flight();
+    for (int i = 0; i < NUM_WIDS; i++) if (fly_valid[i]) return 1'b1;
+    return 1'b0;
+  endfunction
+
   // Inputs of one cycle, driven just after the clock edge
   task automatic drive();
     int free_e;
@@ -846,19 +1005,63 @@ module tb_ojv_st;
     bit reuse;
     reuse = 1'b0;
 
-    // Expected write errors from the previous cycle's B
+    // Expected write errors from the previous cycle's B; timeouts otherwise
     if (werr_exp_q.size() > 0) begin
-      check(werr_valid && werr_cause == 4'(werr_exp_q[0]) && werr_line == werr_line_q[0], $sformatf(
-            "werr cause %0d line %h, want %0d %h",
-            werr_cause,
-            werr_line,
-            werr_exp_q[0],
-            werr_line_q[0]
-            ));
+      check(
+          werr_valid && werr_cause == 4'(werr_exp_q[0]) && werr_line == werr_line_q[0] &&
+                werr_id_valid && werr_id == 6'(werr_id_q[0]),
+          $sformatf(
+          "werr cause %0d line %h id %0d, want %0d %h %0d",
+          werr_cause,
+          werr_line,
+          werr_id,
+          werr_exp_q[0],
+          werr_line_q[0],
+          werr_id_q[0]
+          ));
       void'(werr_exp_q.pop_front());
       void'(werr_line_q.pop_front());
-    end else begin
-      check(!werr_valid, "werr without an error response");
+      void'(werr_id_q.pop_front());
+    end else if (werr_valid) begin
+      id = int'(werr_id);
+      check(
+          werr_cause == 4'd3 && werr_id_valid && id < NUM_WIDS && fly_valid[id] && fly_paired[id] &&
+                !fly_tmo[id] && werr_line == fly_line[id] &&
+                cycle - fly_aw_cycle[id] > int'(wdog_limit) &&
+                cycle - fly_aw_cycle[id] <= int'(wdog_limit) + int'(wdog_limit) / 4 + 10 + NUM_WIDS,
+          $sformatf(
+          "timeout report cause %0d id %0d line %h, %0d cycles after AW",
+          werr_cause,
+          id,
+          werr_line,
+          cycle - fly_aw_cycle[id]
+          ));
+      if (id < NUM_WIDS && fly_valid[id] && !fly_tmo[id]) begin
+        fly_tmo[id] = 1'b1;
+        st_wr_inflight[fly_ent[id]]--;
+        timeouts_seen++;
+      end
+    end
+
+    // Every write held past the bound has been reported
+    for (int i = 0; i < NUM_WIDS; i++) begin
+      if (fly_valid[i] && fly_paired[i] && !fly_tmo[i] && !fly_overdue[i] &&
+          cycle - fly_aw_cycle[i] > int'(wdog_limit) + int'(wdog_limit) / 4 + 10 + NUM_WIDS) begin
+        fly_overdue[i] = 1'b1;
+        check(1'b0, $sformatf("write %0d not timed out after %0d cycles", i, cycle - fly_aw_cycle[i]
+              ));
+      end
+    end
+
+    // Slot errors: dropped lines in order, corrected counts
+    ce_sd_got += int'(ce_sd_count);
+    ce_oi_got += int'(ce_oi_count);
+    if (asm_err_valid) begin
+      check(
+          asm_exp_line.size() > 0 && asm_err_line == asm_exp_line[0] && asm_err_cause == 4'd4 &&
+                !asm_err_id_valid,
+          $sformatf("asm_err line %h", asm_err_line));
+      if (asm_exp_line.size() > 0) void'(asm_exp_line.pop_front());
     end
 
     // Capture done
@@ -876,17 +1079,25 @@ module tb_ojv_st;
       end
       st_state[e] = S_DONE;
       reuse = 1'b1;
+      if (inj_pct > 0 && $urandom_range(0, 99) < inj_pct) inject(e);
     end
 
-    // Image read data two cycles after the request
+    // Image read data two cycles after the request, corrected, bad granules flagged
     if (ir_due.size() > 0 && ir_due[0] == cycle) begin
-      check(img_rd_data === ir_exp[0], "image read data");
+      check(img_rd_bad == ir_bad[0], $sformatf("img_rd_bad %h want %h", img_rd_bad, ir_bad[0]));
+      for (int g = 0; g < 8; g++) begin
+        if (!ir_bad[0][g]) check(img_rd_data[g*64+:64] === ir_exp[0][g*64+:64], "image read data");
+      end
       void'(ir_due.pop_front());
       void'(ir_exp.pop_front());
+      void'(ir_bad.pop_front());
     end
     if (img_rd_valid) begin
       ir_due.push_back(cycle + 2);
       ir_exp.push_back(st_img[img_rd_ent][img_rd_idx]);
+      ir_bad.push_back(oi_dbe[img_rd_ent][img_rd_idx]);
+      ce_oi_exp += $countones(oi_sbe[img_rd_ent][img_rd_idx]);
+      if (oi_dbe[img_rd_ent][img_rd_idx] != 0) bad_img_reads++;
     end
 
     // Kill frees the entries at once
@@ -919,6 +1130,15 @@ module tb_ojv_st;
       st_state[st_alloc_ent] = S_CAPT;
       st_seq[st_alloc_ent] = seq_next++;
       st_wr_inflight[st_alloc_ent] = 0;
+      touched_regs[st_alloc_ent] = '0;
+      for (int r = 0; r < 8; r++) begin
+        sd_sbe[st_alloc_ent][r] = '0;
+        sd_dbe[st_alloc_ent][r] = '0;
+      end
+      for (int j = 0; j < MAX_IMG; j++) begin
+        oi_sbe[st_alloc_ent][j] = '0;
+        oi_dbe[st_alloc_ent][j] = '0;
+      end
       stores_made++;
       gen_count--;
       if (st_list[st_alloc_ent]) list_stores++;
@@ -939,7 +1159,14 @@ module tb_ojv_st;
     // Store items; an offered item stays until taken
     sl_hold = sl_valid && !sl_ready;
     if (sl_valid && sl_ready) begin
-      if (sl_bmask != '0) begin
+      if (sl_bmask != '0 && (sl_list ? list_line_bad(
+              cur_ent, sl_pieces
+          ) : contig_line_bad(
+              cur_ent, sl_line, sl_bmask
+          ))) begin
+        asm_exp_line.push_back(sl_line);
+        lines_dropped++;
+      end else if (sl_bmask != '0) begin
         exp_line.push_back(sl_line);
         exp_strb.push_back(sl_bmask);
         if (sl_list) begin
@@ -951,6 +1178,22 @@ module tb_ojv_st;
         exp_ent.push_back(cur_ent);
         exp_ord.push_back(sl_ord);
         st_lines_left[cur_ent]++;
+      end
+
+      // A contiguous store reads each register it strobes once; a list line
+      // reads every register its pieces name
+      if (sl_list && sl_bmask != '0) begin
+        ce_sd_exp += list_line_ce(cur_ent, sl_pieces);
+      end else if (sl_bmask != '0) begin
+        for (int k = 0; k < VLENB; k++) begin
+          if (sl_bmask[k])
+            touched_regs[cur_ent][({sl_line, 6'd0}+64'(k)-st_base[cur_ent])>>6] = 1'b1;
+        end
+      end
+      if (sl_end) begin
+        for (int r = 0; r < 8; r++)
+        if (touched_regs[cur_ent][r]) ce_sd_exp += $countones(sd_sbe[cur_ent][r]);
+        touched_regs[cur_ent] = '0;
       end
       void'(item_list.pop_front());
       void'(item_ord.pop_front());
@@ -1000,6 +1243,9 @@ module tb_ojv_st;
               "ordered write %0d sent before ordered write %0d had its B", id, i));
       end
       fly_valid[id]  = 1'b1;
+      fly_tmo[id]    = 1'b0;
+      fly_overdue[id] = 1'b0;
+      fly_aw_cycle[id] = cycle;
       fly_line[id]   = m_axi_awaddr[PA_W-1:6];
       fly_strb[id]   = s;
       fly_paired[id] = 1'b0;
@@ -1056,6 +1302,8 @@ module tb_ojv_st;
       fly_paired[id] = 1'b1;
       fly_due[id] = cycle + $urandom_range(b_lat_min, b_lat_max);
       if (fly_ord[id] && ord_b_max > 0) fly_due[id] = cycle + $urandom_range(b_lat_min, ord_b_max);
+      if (hold_pct > 0 && $urandom_range(0, 99) < hold_pct)
+        fly_due[id] = cycle + $urandom_range(hold_min, hold_max);
       void'(aw_addr_q.pop_front());
       void'(w_data_q.pop_front());
       void'(w_strb_q.pop_front());
@@ -1065,6 +1313,9 @@ module tb_ojv_st;
     if (dut.u_wtrk.q_valid && dut.u_wtrk.q_is_line && dut.u_wtrk.conflict) held_cycles++;
     if (dut.u_wtrk.q_valid && dut.u_wtrk.q_is_line && dut.u_wtrk.q_ord && dut.u_wtrk.ord_busy)
       ord_held_cycles++;
+    if (dut.u_wtrk.q_valid && dut.u_wtrk.q_is_line &&
+        |(dut.u_wtrk.overlap & dut.u_wtrk.timeout_reg))
+      tmo_held_cycles++;
 
     // Vector issue may reuse registers once no capture needs them
     if (reuse) begin
@@ -1074,14 +1325,20 @@ module tb_ojv_st;
       end
     end
 
-    // B
+    // B; a late B after a timeout only frees the entry
     if (m_axi_bvalid) begin
       id = int'(m_axi_bid);
       fly_valid[id] = 1'b0;
-      st_wr_inflight[fly_ent[id]]--;
-      if (m_axi_bresp == 2'b10 || m_axi_bresp == 2'b11) begin
-        werr_exp_q.push_back(m_axi_bresp == 2'b10 ? 1 : 2);
-        werr_line_q.push_back(fly_line[id]);
+      if (fly_tmo[id]) begin
+        late_bs++;
+        if (m_axi_bresp[1]) late_b_errors++;
+      end else begin
+        st_wr_inflight[fly_ent[id]]--;
+        if (m_axi_bresp == 2'b10 || m_axi_bresp == 2'b11) begin
+          werr_exp_q.push_back(m_axi_bresp == 2'b10 ? 1 : 2);
+          werr_line_q.push_back(fly_line[id]);
+          werr_id_q.push_back(id);
+        end
       end
     end
   endtask
@@ -1112,9 +1369,21 @@ module tb_ojv_st;
       t++;
     end
     gen_on = 1'b0;
+    while (any_in_flight() && t < limit) begin
+      step();
+      t++;
+    end
     check(t < limit, $sformatf("batch finished within %0d cycles", limit));
     kill_pct = 0;
     repeat (40) step();
+    check(ce_sd_got == ce_sd_exp && ce_oi_got == ce_oi_exp, $sformatf(
+          "corrected counts slots %0d/%0d images %0d/%0d (got/want)",
+          ce_sd_got,
+          ce_sd_exp,
+          ce_oi_got,
+          ce_oi_exp
+          ));
+    check(asm_exp_line.size() == 0, "every dropped line reported");
     check(st_free_slots == NUM_SLOTS && st_free_imgs == NUM_IMGS, $sformatf(
           "free counts %0d/%0d after batch", st_free_slots, st_free_imgs));
     check(idle, "idle after batch");
@@ -1127,7 +1396,11 @@ module tb_ojv_st;
     void'($urandom(tb_seed));
     for (int r = 0; r < 128; r++) vrf[r] = {16{$urandom()}};
     for (int e = 0; e < NUM_OPS; e++) st_state[e] = S_FREE;
-    for (int i = 0; i < NUM_WIDS; i++) fly_valid[i] = 1'b0;
+    for (int i = 0; i < NUM_WIDS; i++) begin
+      fly_valid[i] = 1'b0;
+      fly_tmo[i] = 1'b0;
+      fly_overdue[i] = 1'b0;
+    end
     pb_pipe_valid[0] = 0;
     pb_pipe_valid[1] = 0;
     pa_pipe_valid[0] = 0;
@@ -1191,6 +1464,37 @@ module tb_ojv_st;
     check(max_nimg == MAX_IMG, "a store with nine images");
     check(ord_writes > 100, "ordered writes");
     check(ord_held_cycles > 200, "ordered lines waited for an earlier B");
+
+    // Single- and double-bit errors planted in slots and images after capture
+    gen_mode = 3;
+    kill_pct = 2;
+    list_pct = 50;
+    inj_pct  = 40;
+    run_batch(300, 80000);
+    inj_pct = 0;
+    $display(
+        "secded: slots %0d single %0d double, images %0d single %0d double; %0d/%0d slot and %0d/%0d image corrections, %0d lines dropped, %0d image reads with a bad granule",
+        slot_sbes, slot_dbes, img_sbes, img_dbes, ce_sd_got, ce_sd_exp, ce_oi_got, ce_oi_exp,
+        lines_dropped, bad_img_reads);
+    check(slot_sbes > 50 && slot_dbes > 10 && img_sbes > 10 && img_dbes > 3,
+          "errors planted in slots and images");
+    check(ce_sd_exp > 20 && ce_oi_exp > 10, "corrections counted");
+    check(lines_dropped > 5 && bad_img_reads > 3, "dropped lines and bad image granules");
+
+    // Write watchdog: some B responses held past the limit, on overlapping lines
+    gen_mode   = 1;
+    kill_pct   = 1;
+    wdog_limit = 16'd40;
+    hold_pct   = 8;
+    run_batch(200, 60000);
+    hold_pct   = 0;
+    wdog_limit = 16'h1000;
+    $display(
+        "watchdog: %0d timeouts, %0d late B (%0d with an error), %0d cycles a line waited for a timed-out write",
+        timeouts_seen, late_bs, late_b_errors, tmo_held_cycles);
+    check(timeouts_seen > 20 && late_bs == timeouts_seen, "timeouts and their late B responses");
+    check(late_b_errors > 0, "a late B with an error response reports nothing");
+    check(tmo_held_cycles > 20, "lines held by a timed-out write");
 
     // LMUL-8 vse64 streams, aligned then misaligned, memory without backpressure
     gen_mode = 2;

@@ -77,7 +77,7 @@ runs, in order:
 | --- | --- | --- | --- |
 | LMUL-8 `vle64` stream, line-aligned base | 0.9 lines/cycle | 0.913 | `make test` (`perf_vle64_aligned`) |
 | LMUL-8 `vle64` stream, base 64m + 8 | 0.9 lines/cycle | 0.927 | `make test` (`perf_vle64_misaligned`) |
-| LMUL-8 `vse64` stream, line-aligned base | 0.9 lines/cycle | 0.961 | `make test` (`perf_vse64_aligned`) |
+| LMUL-8 `vse64` stream, line-aligned base | 0.9 lines/cycle | 0.948 | `make test` (`perf_vse64_aligned`) |
 | LMUL-8 `vse64` stream, base 64m + 8 | 0.9 lines/cycle | 0.977 | `make test` (`perf_vse64_misaligned`) |
 | Kill with 64 reads outstanding to the next accepted op (unit-stride loads) | 6 cycles | 1 | `make test` (`perf_kill_64_reads`) |
 | Kill with 64 reads outstanding from one gather to the next accepted op | 6 cycles | 1 | `make test` (`perf_kill_64_reads_gather`) |
@@ -103,7 +103,7 @@ The synthesized netlist has no placement or wire parasitics, so these slacks are
 ## Known issues
 
 - Strided, indexed and segment stores are not performed: `ojv_disp` completes them as illegal instructions. Their check pass, page list (`ojv_xlat_plist`), perform pass and piece assembly are in the RTL and were run in a build with them enabled, where `indexed_store` seed 1 and both `random_scatter` seeds still failed on write data (a store byte written by a younger store before the older store's own write, a wrong byte, and a committed byte never written). Until that is found, the store tests are listed in `dv/tests/known_issues.txt`, and the list-store logic in `ojv_ord`, `ojv_xlat`, `ojv_agu_elem` and `ojv_st` is reached by no test of the suite.
-- The read watchdog, the write watchdog, SECDED on the reassembly and store buffers, and the corrected-error counters are not built. The tests `read_timeout` and `late_fault_after_timeout` fail for this reason and are listed in `dv/tests/known_issues.txt`, and `pm_g1_ordered_timeout_next_ar` needs the read watchdog as well.
+- The read watchdog, SECDED on the reassembly buffer and the corrected-error counters are not built. SECDED on the store data slots and operand images and the write watchdog are built in `ojv_st`, but `ojv_regs` does not yet log the slot errors or count the corrections, and the AGU does not yet use the image poison (`img_rd_bad`). The tests `read_timeout` and `late_fault_after_timeout` fail for this reason and are listed in `dv/tests/known_issues.txt`, and `pm_g1_ordered_timeout_next_ar` needs the read watchdog as well.
 - The formal proofs are bounded (depths 12 to 26 at VLEN 128, four read IDs and four tags) and cover only the read tracker and writeback.
 - Coverage counts Verilator's line and branch points; continuous assignments without `?:` (most of the decode in `ojv_disp`) carry no point, and expression and toggle coverage are not collected.
 - Spike is not served by this machine's package registries, so the Spike co-simulation of the requirements is not built; the nearest served ISS with RVV has not been set up either.
