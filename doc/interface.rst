@@ -125,7 +125,7 @@ Decode and element counts
 
 For unit-stride and strided ops the data EEW comes from ``width``. For indexed ops the data EEW is SEW and ``width`` gives the index EEW. EMUL = EEW / SEW x LMUL; a fractional EMUL uses one register. The effective element count evl is ``vl`` for normal and fault-only-first ops, ``ceil(vl / 8)`` bytes for mask ops (EEW 8), and ``nf x VLEN / EEW`` for whole-register ops. For segment ops an element is a segment, and ``vstart`` and evl count segments.
 
-An op is illegal, and completes at once with a trap of cause 2 (illegal instruction) and ``vstart`` unchanged, when any of these holds: ``vill`` is set (except for whole-register and mask ops, which ignore ``vtype``); ``width`` is not 0, 5, 6 or 7; the data or index EEW is above 64; EMUL (data or index) is above 8 or below 1/8; EMUL x nf is above 8; a whole-register op has nf + 1 other than 1, 2, 4 or 8 or is masked; a mask op has nf other than 0 or is masked; ``umop`` is not one of the encodings above for the op's direction (fault-only-first is a load only); a register group is not aligned to its size (EMUL registers) or runs past register 127; or the op is of a kind that this release does not perform (see Features in the README). ``vlmul`` = 4 is reserved and illegal.
+An op is illegal, and completes at once with a trap of cause 2 (illegal instruction) and ``vstart`` unchanged, when any of these holds: ``vill`` is set (except for whole-register and mask ops, which ignore ``vtype``); ``width`` is not 0, 5, 6 or 7; the data or index EEW is above 64; EMUL (data or index) is above 8 or below 1/8; EMUL x nf is above 8; a whole-register op has nf + 1 other than 1, 2, 4 or 8 or is masked; a mask op has nf other than 0 or is masked; ``umop`` is not one of the encodings above for the op's direction (fault-only-first is a load only); or a register group is not aligned to its size (EMUL registers) or runs past register 127. ``vlmul`` = 4 is reserved and illegal.
 
 An op with evl = 0 or ``vstart`` >= evl completes at once as done and touches nothing.
 
@@ -152,7 +152,7 @@ A tag is held from the cycle its op is accepted until the cycle it is committed 
 
 Kill and commit may arrive in the same cycle for different tags. A new op is accepted at most 6 cycles after a kill, whatever is outstanding.
 
-The fence handshake completes only when the LSU holds no op, has no read, write or TLB request outstanding (a timed-out read or write counts until its late response) and no completion pending; the page cache is empty from the next cycle on. The core must fence on every change of privilege, ``satp``, ``SUM`` or ``MXR``.
+The fence handshake completes only when the LSU holds no op, has no read, write or TLB request outstanding (a timed-out read or write no longer counts, so a response that never comes does not hold the fence) and no completion pending; the page cache is empty from the next cycle on. The core must fence on every change of privilege, ``satp``, ``SUM`` or ``MXR``.
 
 Completion
 ----------
@@ -283,7 +283,7 @@ The APB slave (``s_apb_psel``, ``s_apb_penable``, ``s_apb_pwrite``, ``s_apb_padd
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - enables for the bits of ``IRQ_STATUS``
+     - [2:0] enables for the bits of ``IRQ_STATUS``
    * - 0x020
      - ``CE_RB``
      - RO, write clears
@@ -308,7 +308,7 @@ The APB slave (``s_apb_psel``, ``s_apb_penable``, ``s_apb_pwrite``, ``s_apb_padd
      - ``ELOG_CAUSE``
      - RO
      - 0
-     - [3:0] cause of the oldest entry, [13:8] AXI ID of its transfer (write-tracker entry or read ID), [16] the ID field is valid
+     - [3:0] cause of the oldest entry, [13:8] AXI ID of its transfer (write-tracker entry or read ID, 0 when [16] is clear), [16] the ID field is valid
    * - 0x038
      - ``ELOG_ADDR_LO``
      - RO
@@ -325,7 +325,14 @@ The APB slave (``s_apb_psel``, ``s_apb_penable``, ``s_apb_pwrite``, ``s_apb_padd
      - none
      - writing any value removes the oldest entry
 
-``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero. The error log is a four-entry FIFO, described under Errors below. A write of 1 to ``IRQ_STATUS`` [1] also clears the dropped count. A write to a counter register ``CE_*`` clears it, whatever the value written. The C header ``sw/ojv_regs.h`` gives the same map.
+``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero. The error log is a four-entry FIFO, described under Errors below. A write of 1 to ``IRQ_STATUS`` [1] also clears the dropped count. A write to a counter register ``CE_*`` clears it, whatever the value written. Writes to the read-only registers are ignored without ``pslverr``, and ``ELOG_POP`` reads 0. The C header ``sw/ojv_regs.h`` gives the same map.
+
+A read returns the register as it was in the cycle of the setup phase, and a write takes effect at the end of its access phase, so a read that follows a write sees it. An event of some cycle (an error report or a corrected-error count) is seen by a read whose setup phase is in a later cycle, and it raises ``irq`` in the next cycle. When a write and an event meet in one cycle, the event is never lost:
+
+- A write of 1 to an ``IRQ_STATUS`` bit and an event that sets the bit: the bit stays set.
+- A write of 1 to ``IRQ_STATUS`` [1] and drops in the same cycle: the dropped count restarts at the number of drops of that cycle.
+- A write to ``CE_*`` and a corrected-error count in the same cycle: the counter restarts at that cycle's count.
+- A write to ``ELOG_POP`` and reports in the same cycle: the oldest entry is removed first, so the reports can use its place. A pop of the empty log has no effect.
 
 Errors
 ------
@@ -350,19 +357,19 @@ A double-bit error (any uncorrectable syndrome) has these outcomes:
    * - store data slot, read after commit
      - the line is not sent (no AW, no W), log entry of cause 4 with the line's physical address
    * - operand image, read by the check pass of a strided or indexed store (before commit)
-     - precise trap, cause 19, at the lowest element whose mask bit or index lies in a bad granule, active or not
+     - precise trap, cause 19, at the lowest element at or above ``vstart`` and below evl whose mask bit lies in a bad granule (active or not), or that is active and whose index lies in a bad granule
    * - operand image, read by a perform pass (after commit)
      - the elements whose mask bit or index lies in a bad granule are not sent, log entry of cause 5 with address 0, one entry per image read that finds a bad granule
 
 An op with several errors reports the lowest element. A granule that no active element uses is decoded and counted like any other in the slots and images.
 
-**Read watchdog.** With ``RD_WDOG`` = L not zero, a read whose R beat has not arrived L cycles after its AR handshake times out, at the latest L + L/4 + 8 cycles after the handshake (a coarse timer serves all 64 IDs). A timeout is an access fault (cause 5) at the lowest active element of the line, reported like an RRESP error. The read ID stays allocated, and its late beat, whenever it comes, only frees it: the beat writes nothing and reports nothing. An ordered indexed op treats a timed-out line as returned, so its next line may issue. A change of ``RD_WDOG`` applies to reads issued after it. With L = 0 a read waits for its beat forever.
+**Read watchdog.** With ``RD_WDOG`` = L not zero, a read whose R beat has not arrived L cycles after its AR handshake times out, at the latest L + L/4 + 8 cycles after the handshake (a coarse timer serves all 64 IDs). A timeout is an access fault (cause 5) at the lowest active element of the line, reported like an RRESP error. The read ID stays allocated, and its late beat, whenever it comes, only frees it: the beat writes nothing and reports nothing. The next line of an ordered indexed op still waits for the late beat, so the op's accesses stay in element order on the bus. A change of ``RD_WDOG`` applies to reads issued after it. With L = 0 a read waits for its beat forever.
 
-**Write watchdog.** With ``WR_WDOG`` = L not zero, a write whose B has not arrived L cycles after its AW handshake times out within the same bound. A timeout logs cause 3 with the line's physical address and write-tracker entry and counts the write as finished for its store, so the store can leave the op table. The write-tracker entry stays allocated until the late B, and a later write with a common strobed byte to the same line keeps waiting for it; the late B frees the entry and reports nothing. A change of ``WR_WDOG`` applies at once to every write in flight, so a write issued before the change times out between the bounds of the old and the new limit. Writes that time out together are logged one per cycle, lowest write-tracker entry first.
+**Write watchdog.** With ``WR_WDOG`` = L not zero, a write whose B has not arrived L cycles after its AW handshake times out within the same bound. A timeout logs cause 3 with the line's physical address and write-tracker entry and counts the write as finished for its store, so the store can leave the op table. The write-tracker entry stays allocated until the late B, so its ID is not reused and a later write with a common strobed byte to the same line keeps waiting for it. The late B frees the entry and reports nothing, whatever its BRESP. If the B never comes, the entry stays allocated until reset, and a later write that overlaps it never goes out, which stalls the perform passes behind it. The cause-3 entry is then the only report, because a logged hang is preferred to a silent overwrite. A change of ``WR_WDOG`` applies at once to every write in flight, so a write issued before the change times out between the bounds of the old and the new limit. Writes that time out together are logged one per cycle, lowest write-tracker entry first.
 
 **Write errors.** A BRESP of SLVERR (cause 1) or DECERR (cause 2) is logged with the line's physical address and write-tracker entry. Memory may or may not hold the line's data.
 
-**The error log** is a FIFO of four entries with the oldest visible in ``ELOG_CAUSE``, ``ELOG_ADDR_LO`` and ``ELOG_ADDR_HI``; ``ELOG_POP`` removes it. Causes 1 to 5 set ``IRQ_STATUS`` [0], cause 7 sets ``IRQ_STATUS`` [2]. An error that finds the log full is dropped, counted in ``ELOG_STATUS`` [23:16] and sets ``IRQ_STATUS`` [1]. Errors of one cycle enter the log in this order: write tracker, store assembly, operand images, wb. Cause 6 (a fault reply to a perform-pass translation) is reserved and never logged, because a perform pass never translates: contiguous stores carry the frames of their check and list stores read theirs from the page list.
+**The error log** is a FIFO of four entries with the oldest visible in ``ELOG_CAUSE``, ``ELOG_ADDR_LO`` and ``ELOG_ADDR_HI``; ``ELOG_POP`` removes it. While the log is empty these registers read 0. Causes 1 to 5 set ``IRQ_STATUS`` [0], cause 7 sets ``IRQ_STATUS`` [2]. An error that finds the log full is dropped, counted in ``ELOG_STATUS`` [23:16] and sets ``IRQ_STATUS`` [1]. A dropped error sets no other status bit. Errors of one cycle enter the log in this order: write tracker, store assembly, operand images, wb. Up to four errors can arrive in one cycle, and those that find no free entry are the ones dropped (for example, with three entries in the log, a write-tracker and a wb error in one cycle log the write-tracker error and drop the wb error). Cause 6 (a fault reply to a perform-pass translation) is reserved and never logged, because a perform pass never translates: contiguous stores carry the frames of their check and list stores read theirs from the page list.
 
 Element semantics
 -----------------
@@ -393,6 +400,7 @@ These are the outcomes wherever requests meet on one address or resource:
 
 - A load sees every older store to an overlapping byte, after that store has committed and performed. The core must commit the store for the load to complete. Physical addresses decide, so two virtual pages mapped to one frame are ordered.
 - A younger store never affects an older load.
+- After a write timeout, its store leaves the op table before the late B, so a younger load held by that store may read the line's bytes as they were before the write. The timeout is logged, and the memory state of a timed-out write is undefined anyway.
 - Stores reach memory only after commit, in commit order for common bytes.
 - Loads are not ordered with each other, except that an ordered indexed op issues each line only after the previous line's R or B response has arrived, so another master sees its accesses in element order.
 - A kill and the killed op's last read beat in the same cycle: the op is removed, the beat is discarded and its read ID returns to the free list.

@@ -384,7 +384,9 @@ module ojv_st_wtrk #(
   assign err_line = err_line_reg;
   assign err_id = {{(AXI_ID_W - WID_W) {1'b0}}, err_id_reg};
 
-  assign idle          = (trk_valid_reg == {NUM_WIDS{1'b0}}) & ~out_valid_reg &
-      (report_reg == {NUM_WIDS{1'b0}});
+  // A timed-out write no longer holds the fence once it is counted off, so a
+  // B that never comes cannot block every later fence
+  assign idle          = (((trk_valid_reg & ~timeout_reg) | report_reg) == {NUM_WIDS{1'b0}}) &
+      ~out_valid_reg;
 
 endmodule

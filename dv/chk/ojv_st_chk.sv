@@ -305,7 +305,7 @@ module ojv_st_chk #(
   a_ord_one_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(trk_valid & trk_ord) <= 1);
   a_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) idle |-> trk_valid == '0 && trk_report == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) idle |-> ((trk_valid & ~trk_timeout) | trk_report) == '0);
 
   // Write watchdog: an entry leaves only at its own B, a timed-out one keeps
   // its line and strobes, and an entry waiting to report is not reused

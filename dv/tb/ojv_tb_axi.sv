@@ -106,6 +106,9 @@ module ojv_tb_axi (
   event_t r_log[$];
   event_t aw_log[$];
 
+  // AW ID of the latest write to each line
+  bit [5:0] aw_id_of_line[longint unsigned];
+
   // Held request values while waiting for ready
   bit ar_waiting = 0, aw_waiting = 0, w_waiting = 0;
   logic [ 66:0] ar_held;
@@ -178,6 +181,10 @@ module ojv_tb_axi (
     end
     for (int k = 0; k < 64; k++) begin
       longint unsigned pa = (line << 6) + longint'(k);
+      int from[$];
+      int next[$];
+      int passed;
+      bit reach;
       pend_t p;
       if (!w.strb[k]) continue;
       if (!pending.exists(pa) || pending[pa].size() == 0)
@@ -190,12 +197,17 @@ module ojv_tb_axi (
       if (p.committed_at >= w.at)
         fail($sformatf("AXI: byte %h written before its store committed", pa));
 
-      // Values of lower elements of the same store may be skipped, never its last
-      while (p.value != w.data[k*8+:8] && !p.last) begin
-        void'(pending[pa].pop_front());
-        p = pending[pa][0];
+      // Values of lower elements of the same store may be skipped, never its
+      // last. Every entry the write can stand for is kept as a position.
+      if (pend_reach.exists(pa)) from = pend_reach[pa];
+      else from.push_back(0);
+      reach = 0;
+      foreach (pending[pa][j]) begin
+        reach = reach || (j inside {from});
+        if (reach && pending[pa][j].value == w.data[k*8+:8]) next.push_back(j + 1);
+        reach = reach && !pending[pa][j].last;
       end
-      if (p.value != w.data[k*8+:8])
+      if (next.size() == 0)
         fail($sformatf(
              "AXI: byte %h written with %02h, expected %02h (store seq %0d)",
              pa,
@@ -203,7 +215,13 @@ module ojv_tb_axi (
              p.value,
              p.seq
              ));
-      void'(pending[pa].pop_front());
+
+      // Drop the entries that every position has passed
+      passed = next[0];
+      for (int j = 0; j < passed; j++) void'(pending[pa].pop_front());
+      foreach (next[j]) next[j] -= passed;
+      if (next.size() == 1) pend_reach.delete(pa);
+      else pend_reach[pa] = next;
       if (pending[pa].size() == 0) pending.delete(pa);
     end
   endfunction
@@ -294,6 +312,7 @@ module ojv_tb_axi (
         aw.addr = awaddr;
         aw_queue.push_back(aw);
         if (log_events) aw_log.push_back('{line: awaddr >> 6, at: cycle});
+        aw_id_of_line[awaddr>>6] = awid;
         if (trace) info($sformatf("AW id %0d addr %h", awid, awaddr));
         if (aw_count == 0) first_aw = cycle;
         aw_count++;

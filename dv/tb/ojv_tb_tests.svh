@@ -254,7 +254,7 @@ task automatic test_mask();
   end
 endtask
 
-// Every illegal rule, and the kinds this release does not perform
+// Every illegal rule
 task automatic test_illegal();
   op_t op;
   op_t list[$];
@@ -307,23 +307,6 @@ task automatic test_illegal();
   op.vs2 = 0;
   op.vmask = 0;
   list.push_back(op);
-
-  // Kinds not built: strided, indexed and unit-stride segment stores
-  for (int n = 0; n < 12; n++) begin
-    op = mk_op(1, UMOP_NORMAL, 16, 16, 8, 20, n % 3, 1, 0, 0, base, 8);
-    case (n % 4)
-      0: op.mop = 2;
-      1: op.mop = 1;
-      2: op.mop = 3;
-      default: begin
-        op.nf   = 3'($urandom_range(1, 7));
-        op.umop = (op.store || n % 8 < 4) ? 5'(UMOP_NORMAL) : 5'(UMOP_FOF);
-      end
-    endcase
-    op.stride = 64'd64;
-    op.avs2   = 16;
-    list.push_back(op);
-  end
 
   foreach (list[i]) begin
     if (decode(list[i]).legal && !list[i].raw) begin
@@ -608,6 +591,149 @@ task automatic test_apb_regs();
   u_apb.write(12'h0FC, 32'hFFFF_FFFF, slverr);
   if (!slverr) fail("write to an unlisted address: no pslverr");
   if (irq) fail("irq high after reset");
+endtask
+
+// Every register right after reset, against the documented reset values
+task automatic test_reg_reset_values();
+  logic [11:0] addrs[14] = '{
+      12'h000, 12'h004, 12'h008, 12'h00C, 12'h010, 12'h014, 12'h020,
+      12'h024, 12'h028, 12'h030, 12'h034, 12'h038, 12'h03C, 12'h040
+  };
+  logic [31:0] values[14] = '{
+      32'h4F4A_5601, 32'h2040_0200, 32'h0000_1000, 32'h0000_1000, 32'h0, 32'h0, 32'h0,
+      32'h0, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0
+  };
+  string names[14] = '{
+      "ID", "CONFIG", "RD_WDOG", "WR_WDOG", "IRQ_STATUS", "IRQ_ENABLE", "CE_RB",
+      "CE_SD", "CE_OI", "ELOG_STATUS", "ELOG_CAUSE", "ELOG_ADDR_LO", "ELOG_ADDR_HI", "ELOG_POP"
+  };
+  logic [31:0] data;
+  bit slverr;
+  if (irq) fail("irq high after reset");
+  foreach (addrs[i]) begin
+    u_apb.read(addrs[i], data, slverr);
+    if (slverr) fail($sformatf("%s (%h): pslverr on a read after reset", names[i], addrs[i]));
+    if (data != values[i])
+      fail($sformatf("%s (%h) reads %h after reset, documented %h", names[i], addrs[i], data,
+                     values[i]));
+  end
+endtask
+
+// Error log through BRESP errors: fill, overflow, clear, refill, pop
+task automatic elog_check_status(logic [31:0] want, string when);
+  logic [31:0] data;
+  bit slverr;
+  u_apb.read(12'h030, data, slverr);
+  if (data != want) fail($sformatf("%s: ELOG_STATUS = %h, expected %h", when, data, want));
+endtask
+
+task automatic elog_check_irq(logic [31:0] want, string when);
+  logic [31:0] data;
+  bit slverr;
+  u_apb.read(12'h010, data, slverr);
+  if (data != want) fail($sformatf("%s: IRQ_STATUS = %h, expected %h", when, data, want));
+endtask
+
+// Read the oldest entry and pop it
+task automatic elog_pop_head(output longint unsigned pa, output logic [31:0] cause);
+  logic [31:0] lo, hi;
+  bit slverr;
+  u_apb.read(12'h034, cause, slverr);
+  u_apb.read(12'h038, lo, slverr);
+  u_apb.read(12'h03C, hi, slverr);
+  pa = {16'h0, hi[15:0], lo};
+  if (hi[31:16] != 0 || lo[5:0] != 0 || cause[31:17] != 0 || cause[15:14] != 0 || cause[7:4] != 0)
+    fail($sformatf("log entry with reserved bits set (cause %h, address %h %h)", cause, hi, lo));
+  u_apb.write(12'h040, 0, slverr);
+  if (slverr) fail("pslverr on ELOG_POP");
+endtask
+
+task automatic test_elog_fill(bit check_id);
+  logic [31:0] data, cause;
+  bit slverr;
+  longint unsigned pa, first, second;
+  longint unsigned err_lines[$];
+  longint unsigned base = region_addr(6 * PAGE);
+  longint unsigned base2 = region_addr(7 * PAGE);
+  map_region(REGION_VA, REGION_PAGES);
+  quick_models();
+  u_apb.write(12'h014, 32'h2, slverr);
+
+  // Six failing lines of eight: four logged, two dropped
+  void'(translate(base, 1, pa));
+  first = pa >> 6;
+  for (int k = 0; k < 8; k++) begin
+    if (k == 2 || k == 5) continue;
+    wr_err[first+k] = (k % 2) ? 2'd3 : 2'd2;
+    err_lines.push_back(first + k);
+  end
+  push(mk_op(1, UMOP_NORMAL, 64, 64, 64, 64, 0, 1, 0, 0, base, 8));
+  drain();
+  elog_check_status(32'h0002_0104, "six errors");
+  elog_check_irq(32'h3, "six errors");
+  if (!irq) fail("irq low with the overflow bit enabled and set");
+
+  // Clearing the overflow bit clears the dropped count and nothing else
+  u_apb.write(12'h010, 32'h2, slverr);
+  elog_check_status(32'h0000_0004, "overflow cleared");
+  elog_check_irq(32'h1, "overflow cleared");
+  @(posedge clk);
+  if (irq) fail("irq high with only the disabled bit set");
+
+  // Five pops; after the first, two more errors: one logged, one dropped
+  for (int p = 0; p < 5; p++) begin
+    bit found = 0;
+    if (p == 1) begin
+      elog_check_status(32'h0000_0003, "after one pop");
+      void'(translate(base2, 1, pa));
+      second = pa >> 6;
+      wr_err[second] = 2'd2;
+      wr_err[second+1] = 2'd3;
+      err_lines.push_back(second);
+      err_lines.push_back(second + 1);
+      push(mk_op(1, UMOP_NORMAL, 64, 64, 16, 16, 0, 1, 0, 0, base2, 8));
+      drain();
+      elog_check_status(32'h0001_0104, "two more errors");
+      elog_check_irq(32'h3, "two more errors");
+    end
+    elog_pop_head(pa, cause);
+    foreach (err_lines[i]) begin
+      if (err_lines[i] == pa >> 6) begin
+        int want = wr_err[pa>>6] == 2'd2 ? 1 : 2;
+        found = 1;
+        if (cause[3:0] != want)
+          fail($sformatf("pop %0d: cause %0d for the line at %h, expected %0d", p, cause[3:0], pa,
+                         want));
+        if (check_id && (!cause[16] || cause[13:8] != u_axi.aw_id_of_line[pa>>6]))
+          fail($sformatf("pop %0d: ID %0d valid %0d for the line at %h, expected write %0d", p,
+                         cause[13:8], cause[16], pa, u_axi.aw_id_of_line[pa>>6]));
+        err_lines.delete(i);
+        break;
+      end
+    end
+    if (!found) fail($sformatf("pop %0d: entry at %h is not a failing line not yet popped", p, pa));
+  end
+
+  // The dropped count and overflow stay until cleared
+  elog_check_status(32'h0001_0100, "log empty");
+  if (err_lines.size() != 3)
+    fail($sformatf("%0d failing lines left out of the log, expected 3", err_lines.size()));
+  u_apb.read(12'h034, data, slverr);
+  if (data != 0) fail($sformatf("ELOG_CAUSE = %h with the log empty", data));
+  u_apb.read(12'h038, data, slverr);
+  if (data != 0) fail($sformatf("ELOG_ADDR_LO = %h with the log empty", data));
+  u_apb.read(12'h03C, data, slverr);
+  if (data != 0) fail($sformatf("ELOG_ADDR_HI = %h with the log empty", data));
+
+  // A pop of the empty log changes nothing
+  u_apb.write(12'h040, 0, slverr);
+  elog_check_status(32'h0001_0100, "pop of the empty log");
+
+  u_apb.write(12'h010, 32'h7, slverr);
+  elog_check_status(32'h0000_0000, "all cleared");
+  elog_check_irq(32'h0, "all cleared");
+  @(posedge clk);
+  if (irq) fail("irq high after IRQ_STATUS was cleared");
 endtask
 
 // Random mixes
@@ -1352,7 +1478,6 @@ function automatic void fill_index_block(int limit);
 endfunction
 
 function automatic void list_models();
-  only_built_kinds = 0;
   map_region(REGION_VA, REGION_PAGES + 8);
   quick_models();
 endfunction
@@ -1406,7 +1531,7 @@ task automatic test_strided(bit store);
     if (vmax < vl) vl = vmax;
     op = mk_list(store, 2, eew, sew, lmul8, 0, vl, 0, n % 2 == 0, $urandom_range(1),
                  $urandom_range(1), base, stride, 0, 24);
-    op.avd = pick_list_avd(decode_spec(op).rpf, decode_spec(op).group_regs, !op.vm);
+    op.avd = pick_list_avd(decode(op).rpf, decode(op).group_regs, !op.vm);
     if (n % 16 == 15) begin
       wait_ops_done();
       set_arch(0, random_vreg());
@@ -1455,7 +1580,7 @@ task automatic test_indexed(bit store);
                      $urandom_range(1), base, 0, 0, 24);
         op.vd = 8;
         op.vs2 = 24;
-        d = decode_spec(op);
+        d = decode(op);
         if (d.legal && d.idx_regs <= 8 && d.group_regs <= 8) break;
       end
       op.vl = $urandom_range(3) ? vlmax(sew, lmul8) : $urandom_range(1, vlmax(sew, lmul8));
@@ -1492,7 +1617,7 @@ task automatic test_segment(bit store);
                    $urandom_range(1), region_addr(PAGE * 2 + $urandom_range(2 * PAGE)), 0, 0, 24);
       op.vd = 8;
       op.vs2 = 24;
-      d = decode_spec(op);
+      d = decode(op);
       if (d.legal && d.group_regs <= 8) break;
     end
     op.vl = $urandom_range(2) ? vlmax(sew, lmul8) : $urandom_range(1, vlmax(sew, lmul8));
@@ -1536,7 +1661,7 @@ task automatic test_fof_list(bit last);
       wait_ops_done();
       set_arch(0, random_vreg() | (512'h1 << (vl - 1)) | 512'h1);
     end
-    op.avd = pick_list_avd(decode_spec(op).rpf, decode_spec(op).group_regs, !op.vm);
+    op.avd = pick_list_avd(decode(op).rpf, decode(op).group_regs, !op.vm);
     push(op);
   end
 endtask
@@ -1947,7 +2072,6 @@ endtask
 // backpressure, held responses and TLB misses
 task automatic test_random_list(int ops, bit stores);
   longint unsigned alias_va = REGION_VA + longint'(REGION_PAGES * PAGE);
-  only_built_kinds = 0;
   map_region(REGION_VA, REGION_PAGES);
   stress_models();
   map_page(alias_va >> 12, region_ppn((REGION_VA >> 12) + 3));
@@ -1971,7 +2095,7 @@ task automatic test_random_list(int ops, bit stores);
       if (!stores) op.store = 0;
       if (op.umop == UMOP_FOF) op.store = 0;
       op.avd = op.avd % 24;
-      if (op.avd % 8 + decode_spec(op).group_regs > 8) op.avd = op.avd & ~7;
+      if (op.avd % 8 + decode(op).group_regs > 8) op.avd = op.avd & ~7;
       if (!op.vm && !op.store && op.avd == 0) op.avd = 8;
     end else op = random_list_op(REGION_VA, (REGION_PAGES + 2) * PAGE, stores);
     push(op);
@@ -1988,7 +2112,6 @@ task automatic test_perf_gather(int kind, int lmul8, bit masked, int tlb_latency
   real target = (kind == 0) ? 0.85 : 2.5;
   real figure;
   string name;
-  only_built_kinds = 0;
   map_region(REGION_VA, pages);
   u_axi.rd_min_latency = 60;
   u_axi.rd_max_latency = 60;
@@ -2097,46 +2220,42 @@ task automatic test_ref_model_list();
   longint unsigned base = REGION_VA + 64'h2000;
   longint unsigned pa;
   string err;
-  only_built_kinds = 0;
   map_region(REGION_VA, REGION_PAGES);
   for (int r = 0; r < 8; r++) idx[r] = '0;
 
   // Decode: EMUL, index EMUL and fields
   op = mk_list(0, 1, 64, 8, 8, 0, 8, 0, 1, 0, 0, base, 0, 0, 0);
-  d = decode_spec(op);
+  d = decode(op);
   if (!d.legal || d.idx_regs != 8 || d.group_regs != 1) fail("model: vluxei64 at SEW 8 LMUL 1");
   op = mk_list(0, 1, 64, 8, 16, 0, 8, 0, 1, 0, 0, base, 0, 0, 0);
-  if (decode_spec(op).legal) fail("model: vluxei64 at SEW 8 LMUL 2 has index EMUL 16");
+  if (decode(op).legal) fail("model: vluxei64 at SEW 8 LMUL 2 has index EMUL 16");
   op = mk_list(0, 2, 64, 8, 1, 7, 8, 0, 1, 0, 0, base, 0, 0, 0);
-  d = decode_spec(op);
+  d = decode(op);
   if (!d.legal || d.group_regs != 8 || d.rpf != 1) fail("model: vlsseg8e64 at SEW 8 LMUL 1/8");
   op = mk_list(0, 0, 16, 16, 16, 4, 8, 0, 1, 0, 0, base, 0, 0, 0);
-  if (decode_spec(op).legal) fail("model: vlseg5e16 at EMUL 2 needs 10 registers");
+  if (decode(op).legal) fail("model: vlseg5e16 at EMUL 2 needs 10 registers");
   op = mk_list(0, 3, 8, 32, 32, 1, 8, 0, 1, 0, 0, base, 0, 8, 0);
   op.vd = 8;
   op.vs2 = 1;
-  d = decode_spec(op);
+  d = decode(op);
   if (!d.legal || d.group_regs != 8 || d.idx_regs != 1) fail("model: vloxseg2ei8 at SEW 32 LMUL 4");
-  only_built_kinds = 1;
-  if (!decode(op).legal) fail("model: list loads are illegal while only built kinds are performed");
   op.store = 1;
-  if (decode(op).legal) fail("model: list stores are legal while only built kinds are performed");
+  if (!decode(op).legal) fail("model: vsoxseg2ei8 at SEW 32 LMUL 4");
   op.store = 0;
-  only_built_kinds = 0;
 
   // Addresses: negative stride, zero-extended and wrapping indices, segment order
   op = mk_list(0, 2, 16, 16, 8, 2, 8, 0, 1, 0, 0, base, -64'd10, 0, 0);
-  d = decode_spec(op);
+  d = decode(op);
   if (elem_va(op, d, idx, 2, 1) != base - 64'd20 + 64'd2) fail("model: strided segment address");
   op = mk_list(0, 0, 32, 32, 8, 3, 8, 0, 1, 0, 0, base, 0, 0, 0);
-  d = decode_spec(op);
+  d = decode(op);
   if (elem_va(op, d, idx, 5, 3) != base + 64'd4 * (5 * 4 + 3)) fail("model: unit-stride segment");
   op = mk_list(0, 1, 8, 64, 8, 0, 8, 0, 1, 0, 0, base, 0, 0, 0);
-  d = decode_spec(op);
+  d = decode(op);
   idx[0][7:0] = 8'hF0;
   if (elem_va(op, d, idx, 0, 0) != base + 64'd240) fail("model: 8-bit index is zero-extended");
   op = mk_list(0, 1, 64, 64, 8, 1, 8, 0, 1, 0, 0, base, 0, 0, 0);
-  d = decode_spec(op);
+  d = decode(op);
   idx[0][127:64] = -64'd64;
   if (elem_va(op, d, idx, 1, 1) != base - 64'd64 + 64'd8) fail("model: 64-bit index wraps");
   idx[0] = '0;
@@ -2144,7 +2263,7 @@ task automatic test_ref_model_list();
   // Fault binding: a field on an unmapped page, a masked-off element before it
   map_page((base >> 12) + 1, 0, 0, 0, 0, 0);
   op = mk_list(0, 2, 64, 64, 8, 1, 8, 0, 0, 0, 0, base + 64'd4096 - 64'd40, 64'd16, 0, 0);
-  d = decode_spec(op);
+  d = decode(op);
   mask = '1;
   mask[2] = 0;
   c = expect_cpl(op, d, mask, idx);
@@ -2157,7 +2276,7 @@ task automatic test_ref_model_list();
   op.umop = UMOP_FOF;
   op.mop = 0;
   op.base = base + 64'd4096 - 64'd48;
-  d = decode_spec(op);
+  d = decode(op);
   c = expect_cpl(op, d, mask, idx);
   if (c.trap || !c.vl_valid || c.vl != 3) fail($sformatf(
           "model: fault-only-first segment load gives %s, expected vl 3", cpl_str(c)));
@@ -2166,7 +2285,7 @@ task automatic test_ref_model_list();
   // Restore: a trapping indexed load keeps the old values from the trap on
   op = mk_list(0, 1, 64, 64, 8, 0, 8, 0, 1, 1, 1, base, 0, 0, 0);
   op.avd = 8;
-  d = decode_spec(op);
+  d = decode(op);
   for (int i = 0; i < 8; i++) idx[0][i*64+:64] = longint'(i * 8);
   c = '{default: 0};
   c.trap = 1;
@@ -2188,7 +2307,7 @@ task automatic test_ref_model_list();
 
   // Stores: elements on one byte leave the highest one, each value is owed in order
   op = mk_list(1, 3, 64, 64, 8, 0, 4, 0, 1, 0, 0, base, 0, 0, 0);
-  d = decode_spec(op);
+  d = decode(op);
   idx[0] = '0;
   idx[0][64+:64] = 64'd64;
   for (int r = 0; r < 8; r++) data[r] = random_vreg();
@@ -2422,6 +2541,9 @@ task automatic run_test(string name);
     "fence": which = 14;
     "bresp_error": which = 15;
     "apb_regs": which = 16;
+    "reg_reset_values": which = 80;
+    "elog_fill": {which, arg0} = {32'd81, 32'd0};
+    "elog_write_id": {which, arg0} = {32'd81, 32'd1};
     "read_timeout": which = 20;
     "store_nothing": which = 21;
     "kill_last_beat": which = 22;
@@ -2515,6 +2637,8 @@ task automatic run_test(string name);
     14: test_fence();
     15: test_bresp_error();
     16: test_apb_regs();
+    80: test_reg_reset_values();
+    81: test_elog_fill(arg0);
     17: test_random(arg0, arg1, arg2, arg3);
     18: test_reset_traffic();
     20: test_read_timeout();

@@ -34,14 +34,13 @@ This release performs:
 
 - unit-stride loads and stores (nf = 1), including fault-only-first loads;
 - strided loads, indexed loads (unordered and ordered, 8- to 64-bit indices) and segment loads of all three addressing modes (2 to 8 fields), including fault-only-first segment loads and the restore of the destination above the trap element of a trapping indexed load;
+- strided stores, indexed stores (unordered and ordered) and segment stores of all three addressing modes, checked against the TLB before commit and performed after commit on the pages of that check;
 - whole-register loads and stores (1, 2, 4 and 8 registers) and mask loads and stores;
 - masked and unmasked ops, tail and mask agnostic (all ones) and undisturbed, vstart > 0, misaligned bases and elements, ops crossing a page;
 - precise page faults and access faults from the TLB, and access faults from AXI read errors, at the lowest active element;
 - kill by tag with read drain, tag reuse after a kill, and commit gating of stores;
 - load holds behind older stores on overlapping physical ranges (aliases included);
 - the APB register map with the error log and the interrupt for AXI write errors.
-
-Strided, indexed and segment stores are decoded but complete as illegal instructions in this release (see Known issues).
 
 ## Build and test
 
@@ -53,14 +52,14 @@ runs, in order:
 
 | Target | What it does |
 | --- | --- |
-| `make lint` | Verilator -Wall and slang on the simulation build and on the synthesis build (register-file macros) |
+| `make lint` | Verilator -Wall and slang on the simulation build and on the synthesis build (register-file macros), and the compile-time checks of the C register header |
 | `make elab` | Yosys elaboration of the whole design: no latch, no combinational loop, no undriven or multiply driven net |
 | `make test` | the unit testbenches of agu (contiguous engine), agu_elem (element engine), rtrk, st and coal (coalescer and list fills), then every top-level test of `dv/tests/list.txt` against the reference model, with the performance tests, and one random test on the synthesis build (register-file macros) |
 | `make formal` | bounded SymbiYosys proofs of the read-ID lifecycle, kill drain and load completion at VLEN 128 with four read IDs |
 | `make coverage` | line, branch and cover-point coverage of the RTL over the same runs as `make test` |
-| `make mutants` | the 31 one-line deliberate test bugs of `dv/mutants/table.tsv`, each applied to a copy of the RTL and run against the test that must catch it |
+| `make mutants` | the 29 one-line deliberate test bugs of `dv/mutants/table.tsv`, each applied to a copy of the RTL and run against the test that must catch it |
 
-`make model` runs the three Murphi protocol models outside CI (it needs the `rumur` package). `make synth` synthesizes the full-size design with the OpenROAD flow for ASAP7 and reports timing at the slow corner, also outside CI (it needs `FLOW_HOME`). `.ci/run` installs what the flow needs and calls `make ci`.
+`make model` runs the four Murphi protocol models outside CI (it needs the `rumur` package). `make synth` synthesizes the full-size design with the OpenROAD flow for ASAP7 and reports timing at the slow corner, also outside CI (it needs `FLOW_HOME`). `.ci/run` installs what the flow needs and calls `make ci`.
 
 | Folder | Contents |
 | --- | --- |
@@ -102,14 +101,15 @@ The synthesized netlist has no placement or wire parasitics, so these slacks are
 
 ## Known issues
 
-- Strided, indexed and segment stores are not performed: `ojv_disp` completes them as illegal instructions. Their check pass, page list (`ojv_xlat_plist`), perform pass and piece assembly are in the RTL and were run in a build with them enabled, where `indexed_store` seed 1 and both `random_scatter` seeds still failed on write data (a store byte written by a younger store before the older store's own write, a wrong byte, and a committed byte never written). Until that is found, the store tests are listed in `dv/tests/known_issues.txt`, and the list-store logic in `ojv_ord`, `ojv_xlat`, `ojv_agu_elem` and `ojv_st` is reached by no test of the suite.
-- The read watchdog, SECDED on the reassembly buffer and the corrected-error counters are not built. SECDED on the store data slots and operand images and the write watchdog are built in `ojv_st`, but `ojv_regs` does not yet log the slot errors or count the corrections, and the AGU does not yet use the image poison (`img_rd_bad`). The tests `read_timeout` and `late_fault_after_timeout` fail for this reason and are listed in `dv/tests/known_issues.txt`, and `pm_g1_ordered_timeout_next_ar` needs the read watchdog as well.
+- The read watchdog and SECDED on the reassembly buffer are not built. The tests `read_timeout` and `late_fault_after_timeout` fail for this reason and are listed in `dv/tests/known_issues.txt`, and `pm_g1_ordered_timeout_next_ar` needs the read watchdog as well. The corrected-error counters and the four-source error log are built in `ojv_regs`. The write tracker, the store assembly and the AGU report to the log and `ojv_st` counts the slot and image corrections, but wb's report and the reassembly-buffer count are tied to 0 at the top.
+- Seed 30 of `random` and `random_faults`, which the suite does not run, fails in the testbench: the random generator turns a two-register whole-register store at v30 into a strided segment store of four registers, whose group runs past v31 into another renamed block. The design reads the registers the op names. Seeds 1 to 29 of both pass.
 - The formal proofs are bounded (depths 12 to 26 at VLEN 128, four read IDs and four tags) and cover only the read tracker and writeback.
 - Coverage counts Verilator's line and branch points; continuous assignments without `?:` (most of the decode in `ojv_disp`) carry no point, and expression and toggle coverage are not collected.
 - Spike is not served by this machine's package registries, so the Spike co-simulation of the requirements is not built; the nearest served ISS with RVV has not been set up either.
 - Layout has not been run, and the slacks of `make synth` (+116.4 ps worst) come from a netlist without placement or wire parasitics.
 - `s_kill_tag` to `m_cpl_valid` failed by 1.3 ps at WC in one `make synth` run and passed in the next with the same RTL on that path, after two restructurings of the kill filter (from -197.9 ps). Its margin is within the run-to-run variation of the mapping, so it must be watched in layout.
-- `ojv_agu_elem.v` is about 850 lines, over the team's split size of about 600.
+- `ojv_agu_elem.v` is about 1,000 lines, over the team's split size of about 600.
+- The AGU and ord handle poisoned operand-image granules, but `img_rd_bad` is tied to 0 in `ojv_lsu.v` until st decodes its images, so only the agu and agu_elem unit testbenches drive bad granules.
 - A dense strided or segment line that holds more than eight pieces is read once per eight pieces (review row L4), and a strided pass that starts at vstart > 0 spends 10 cycles on vstart x stride. No target covers these cases.
 - wb has one restore slot: while a trapping indexed load restores its destination from `s_disp_vdold`, a second one waits at the head of the completion queue with every completion behind it. The restore reads one old register at a time.
 - The move of the xlat queue logic into `ojv_xlat_pend` was not proved equivalent (eqy left 75 of 1,333 partitions unproved); it rests on the unchanged test results.
