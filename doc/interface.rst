@@ -336,6 +336,8 @@ Every 64-bit granule of the reassembly buffer, of the store data slots and of th
 - st reads a data slot once per line assembled from it (a contiguous store reads each slot once).
 - The AGU reads an operand image once per pass that needs it, through ``st``, which decodes it.
 
+wb decodes all eight granules of a reassembly slot that it reads, so a single-bit error there is counted whether or not an active element uses its granule.
+
 A double-bit error (any uncorrectable syndrome) has these outcomes:
 
 .. list-table::
@@ -354,7 +356,7 @@ A double-bit error (any uncorrectable syndrome) has these outcomes:
    * - operand image, read by a perform pass (after commit)
      - the elements whose mask bit or index lies in a bad granule are not sent, log entry of cause 5 with address 0, one entry per image read that finds a bad granule
 
-An op with several errors reports the lowest element. A granule that no active element uses is decoded and counted like any other in the slots and images.
+An op with several errors reports the lowest element. A granule that no active element uses is decoded and counted like any other in the slots and images. A line assembled from a data slot with a bad granule is suppressed only when it strobes a byte of that granule; otherwise the line is sent and nothing is logged.
 
 **Read watchdog.** With ``RD_WDOG`` = L not zero, a read whose R beat has not arrived L cycles after its AR handshake times out, at the latest L + L/4 + 8 cycles after the handshake (a coarse timer serves all 64 IDs). A timeout is an access fault (cause 5) at the lowest active element of the line, reported like an RRESP error. The read ID stays allocated, and its late beat, whenever it comes, only frees it: the beat writes nothing and reports nothing. An ordered indexed op treats a timed-out line as returned, so its next line may issue. A change of ``RD_WDOG`` applies to reads issued after it. With L = 0 a read waits for its beat forever.
 

@@ -201,13 +201,47 @@ Every case that the gather model met (see Protocol models, cases G1 to G11) is a
 
 Three cases differ from the model's trace where the ports cannot show what the trace names. In G10 the model's S1 has trapped at element 0, but our core model kills the younger ops of every trapping op, so S1 is an ordinary store with a short B. Op-table entry numbers are not visible either, so the short loads ahead of S0 vary the entries that the stores and L take. In G5 and G8 the moments in the trace (before wb raises the restore request, after the AGU has taken it) are inside the block. G5 therefore sweeps the beat delays of the gather against the pass of the unit-stride load, and G8 takes the first port-A read of the old group as the start of the restore. No bound checker covers these three rules, so the tests are their only check.
 
+SECDED, watchdogs and write errors
+----------------------------------
+
+We inject errors from the testbench into the RAM simulation models, never through a port or a switch of the product. ``ojv_tb_ecc.svh`` watches the write port (``wr_en``, ``wr_addr``) of three instances of ``ojv_ram_1r1w``: the reassembly buffer ``dut.u_rtrk.u_data`` (address = read ID), the store data slots ``dut.u_st.u_slot_ram`` and the operand images ``dut.u_st.u_img_ram``. At the falling edge after a write it flips bits of ``mem_reg`` at that address: one bit of a granule for a single error, two for a double error, a check bit instead of a data bit in about a quarter of the cases once the words are 576 bits wide. Which writes are hit is set by a plan per array: the k-th write, every write, writes whose data equals a given register, a random rate, and for the reassembly buffer every beat of a line named in the reference model's ``rb_dbe`` table. A test can also flip a word found by its data at any later time (after completion, after commit). These are the only RTL names the testbench uses. The macro build has no ``mem_reg``, so there an injection test fails at once.
+
+The reference model gives the outcomes. A line in ``rb_dbe`` is a hardware error (cause 19) for every active load element with a byte in one of its bad granules, bound like a read error. The image poison of a strided or indexed store traps its check pass at the lowest element from ``vstart`` to evl whose mask bit or index lies in a bad granule. Lines of a store that the design must not send are taken out of the model memory and of the bytes owed to AXI after commit, so the final memory check sees the old bytes. The counters and the log are read over APB after each round, and the interrupt is checked with every enable set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it drives and checks
+   * - ``ecc_rb_unit``, ``ecc_rb_segment``, ``ecc_rb_gather``
+     - 30 rounds each of a unit-stride (also fault-only-first), segment (unit-stride and strided, 2 to 8 fields) or indexed load with random masks and policies. Single errors in random granules of random beats: data and completion unchanged, ``CE_RB`` equal to the number of corrected granules. A double error under a byte of a random active element: trap 19 at the lowest active element using the granule (trimmed for fault-only-first), log entries of cause 7 with the line and a read ID that carried the bad beat, ``IRQ_STATUS`` [2]. A double error in a granule that no active element uses: nothing changes and nothing is logged.
+   * - ``ecc_sd``
+     - 36 ``vse`` ops at LMUL 8, masked or not, some misaligned or from a nonzero ``vstart``. A single or double error in one granule of one data slot, put in at capture, after completion with the commit held, or after commit with AWREADY held low. A single error changes nothing and counts once when every slot is read. A double error suppresses exactly the lines that have a strobed byte in the bad granule, each logged with cause 4 and its address; the memory keeps its old bytes there.
+   * - ``ecc_oi_mask``
+     - masked ``vse`` ops with a single or double error in the mask image at capture or after completion. A double error drops the elements whose mask bit is in the bad granule and logs one entry of cause 5 with address 0.
+   * - ``ecc_oi_scatter``
+     - ``vsuxei64`` and ``vsoxei64`` with distinct indices and an error in an index or mask image. At capture a double error traps the check pass with cause 19 at the lowest element of the bad granule, active or not; after completion it drops those elements at perform and logs one entry of cause 5.
+   * - ``read_wdog_bound``
+     - ``RD_WDOG`` = L from 32 to 232: a beat held until L + L/4 + 11 cycles after its AR is an access fault at the lowest active element of its line, a beat 15 cycles inside L is not, and with L = 0 a beat held 700 cycles is not. A second load follows each, so the read ID of the late beat is checked for reuse by the AXI model.
+   * - ``write_timeout``
+     - ``WR_WDOG`` = L from 64 to 164 and the B of one line of a ``vse64`` held L + L/4 + 308 cycles. Within L + L/4 + 12 cycles of the AW the log holds one entry of cause 3 with the line and AWID. A younger strided load of other lines, which waits for every older store to leave the op table, completes before the late B. A later store to the same bytes sends no AW for that line before the late B, and the late B logs nothing.
+   * - ``bresp_log``
+     - SLVERR and DECERR on random lines of a store: one entry per error in B order, cause 1 or 2, the line and the AWID.
+   * - ``elog_overflow``
+     - 272 BRESP errors: the log keeps the four oldest in B order, ``ELOG_STATUS`` shows the overflow and 255 dropped, ``IRQ_STATUS`` [1] is set, and clearing it clears the count and the copy in ``ELOG_STATUS``.
+   * - ``ce_saturate``
+     - every beat and every slot written with a single error in all eight granules: exact counts after 128 granules, 0xFFFF after 65,920, zero after a write, and counting again after the clear.
+   * - ``random_ecc``
+     - 1,500 random ops of every built kind under backpressure, held responses and kills, with single errors at a rate of 3% of the writes of every array, double errors on five read lines, read errors and write errors. Completions, registers and memory against the model; the counters no higher than the corrected granules (discarded beats and killed stores are not read) and every log entry traced to an injected error.
+
+The read watchdog tests ``read_timeout``, ``late_fault_after_timeout`` and ``pm_g1_ordered_timeout_next_ar`` above cover the late beat after a timeout.
+
 Planned
 -------
 
 These cases belong to parts that are not built yet. Each is written down here so that it lands with its part.
 
 - A read timeout whose error waits behind a long wb job while the late beat arrives (S6).
-- SECDED errors in every array, the write watchdog and the corrected-error counters.
 
 Cover points
 ------------

@@ -15,6 +15,7 @@ package ojv_ref_pkg;
   localparam int CAUSE_ST_ACCESS = 7;
   localparam int CAUSE_LD_PAGE = 13;
   localparam int CAUSE_ST_PAGE = 15;
+  localparam int CAUSE_HW_ERROR = 19;
 
   // TLB reply status
   localparam int TLB_OK = 0;
@@ -140,6 +141,16 @@ package ojv_ref_pkg;
 
   // Store bytes committed and not yet written over AXI, oldest first
   pend_t pending[longint unsigned][$];
+
+  // SECDED error plans of the reference model. A line in rb_dbe has a double
+  // error in the granules set in its byte, in every beat of it that the
+  // reassembly buffer takes. The image poison applies to the check pass of the
+  // next strided or indexed store: granules of the mask image and of each index
+  // image register.
+  bit [7:0] rb_dbe[longint unsigned];
+  bit img_poison_on = 0;
+  bit [7:0] img_poison_mask = 0;
+  bit [7:0] img_poison_idx[8];
 
   // Model functions live in a class so that Verilator compiles each once
   class ojv_ref;
@@ -364,6 +375,8 @@ package ojv_ref_pkg;
             causes |= 1 << (op.store ? CAUSE_ST_ACCESS : CAUSE_LD_ACCESS);
           else if (!op.store && (rd_err.exists(pa >> 6) || rd_timeout.exists(pa >> 6)))
             causes |= 1 << CAUSE_LD_ACCESS;
+          else if (!op.store && rb_dbe.exists(pa >> 6) && rb_dbe[pa>>6][pa[5:3]])
+            causes |= 1 << CAUSE_HW_ERROR;
         end
       end
       return causes;
@@ -392,6 +405,13 @@ package ojv_ref_pkg;
       end
       if (d.noop) return c;
       e = find_fault(op, d, mask, idx, causes);
+      if (op.store && img_poison_on && (d.strided || d.indexed)) begin
+        int p = poison_elem(op, d);
+        if (p >= 0 && (e < 0 || p < e)) begin
+          e = p;
+          causes = 1 << CAUSE_HW_ERROR;
+        end else if (p >= 0 && p == e) causes |= 1 << CAUSE_HW_ERROR;
+      end
       if (e < 0) return c;
       if (d.fof && e > 0) begin
         c.vl_valid = 1;
@@ -402,6 +422,19 @@ package ojv_ref_pkg;
       c.causes = causes;
       c.vstart = e;
       return c;
+    endfunction
+
+    // Lowest element from vstart to evl whose mask bit or index lies in a
+    // poisoned image granule, active or not; -1 when none
+    static function int poison_elem(op_t op, dec_t d);
+      for (int i = op.vstart; i < d.evl; i++) begin
+        if (!op.vm && img_poison_mask[i/64]) return i;
+        if (d.indexed) begin
+          int pos = i * d.ibytes;
+          if (img_poison_idx[pos/VLENB][(pos%VLENB)/8]) return i;
+        end
+      end
+      return -1;
     endfunction
 
     static function string cpl_str(cpl_t c);

@@ -2495,6 +2495,18 @@ task automatic run_test(string name);
     "restore_kill_reuse": which = 52;
     "list_load_between_stores": which = 53;
     "gather_after_held_store": which = 54;
+    "ecc_rb_unit": {which, arg0} = {32'd80, 32'd0};
+    "ecc_rb_segment": {which, arg0} = {32'd80, 32'd1};
+    "ecc_rb_gather": {which, arg0} = {32'd80, 32'd2};
+    "read_wdog_bound": which = 81;
+    "write_timeout": which = 82;
+    "ecc_sd": which = 83;
+    "ecc_oi_mask": {which, arg0} = {32'd84, 32'd0};
+    "ecc_oi_scatter": {which, arg0} = {32'd84, 32'd1};
+    "bresp_log": which = 85;
+    "elog_overflow": which = 86;
+    "ce_saturate": which = 87;
+    "random_ecc": {which, arg0} = {32'd88, 32'd1500};
     default: fail($sformatf("unknown test %s", name));
   endcase
   case (which)
@@ -2562,6 +2574,15 @@ task automatic run_test(string name);
     52: test_restore_kill_reuse();
     53: test_list_load_between_stores();
     54: test_gather_after_held_store();
+    80: test_ecc_rb(arg0);
+    81: test_read_wdog_bound();
+    82: test_write_timeout();
+    83: test_ecc_sd();
+    84: test_ecc_oi(arg0);
+    85: test_bresp_log();
+    86: test_elog_overflow();
+    87: test_ce_saturate();
+    88: test_random_ecc(arg0);
     default: test_perf(arg0, arg1);
   endcase
   drain();
@@ -3191,4 +3212,710 @@ task automatic test_pm_g11_list_waits_committed_store();
     info($sformatf("round %0d: B of line %h at cycle %0d", round, line_a << 6, b_at));
   end
   wr_hold.delete();
+endtask
+
+// ---------------------------------------------------------------------------
+// SECDED, watchdogs and write errors
+// ---------------------------------------------------------------------------
+
+task automatic ecc_setup(bit list_kinds);
+  if (list_kinds) list_models();
+  else begin
+    map_region(REGION_VA, REGION_PAGES);
+    quick_models();
+  end
+  redispatch_percent = 0;
+  inj_clear();
+  rb_dbe.delete();
+  errors_clear();
+  reg_wr(REG_IRQ_ENABLE, 32'h7);
+endtask
+
+// Between rounds: nothing in flight, log, status and counters empty
+task automatic ecc_round_start();
+  wait_ops_done();
+  drain();
+  inj_clear();
+  rb_dbe.delete();
+  errors_clear();
+endtask
+
+function automatic void set_granule(ref bit [7:0] map[longint unsigned], input longint unsigned key,
+                                    input int g);
+  bit [7:0] v = map.exists(key) ? map[key] : 8'h0;
+  v[g] = 1;
+  map[key] = v;
+endfunction
+
+// Granules of the reassembly lines that the active elements of a load use
+function automatic void used_granules(op_t op, output bit [7:0] used[longint unsigned]);
+  dec_t d = decode(op);
+  vreg_t idx[8];
+  used.delete();
+  gather_arch(op.avs2, d.idx_regs, idx);
+  for (int i = op.vstart; i < d.evl; i++) begin
+    if (!elem_active(op, d, ref_arch[0], i)) continue;
+    for (int f = 0; f < d.nfields; f++)
+      for (int b = 0; b < d.ebytes; b++) begin
+        longint unsigned pa;
+        if (translate(elem_va(op, d, idx, i, f) + longint'(b), 0, pa) == TLB_OK)
+          set_granule(used, pa >> 6, int'(pa[5:3]));
+      end
+  end
+endfunction
+
+task automatic expect_status(logic [31:0] want, string what);
+  logic [31:0] data;
+  reg_rd(REG_IRQ_STATUS, data);
+  if (data[2:0] != want[2:0])
+    fail($sformatf("%s: IRQ_STATUS = %h, expected %h", what, data, want));
+  @(posedge clk);
+  if (irq != (want[2:0] != 0))
+    fail($sformatf("%s: irq = %0d with IRQ_STATUS %h and every enable set", what, irq, data));
+endtask
+
+// Load for the reassembly tests: unit-stride (kind 0), segment (1) or gather (2)
+function automatic op_t ecc_load_op(int kind);
+  int eews[4] = '{8, 16, 32, 64};
+  int eew = eews[$urandom_range(3)];
+  op_t op;
+  dec_t d;
+  if (kind == 0) begin
+    int lmul8 = 8 << $urandom_range(3);
+    longint unsigned base = region_addr($urandom_range(REGION_PAGES * PAGE - 600));
+    op = us_op(0, eew, eew, lmul8, $urandom_range(1), $urandom_range(1), $urandom_range(1), base);
+    if ($urandom_range(1)) op.vl = vlmax(eew, lmul8);
+    if ($urandom_range(3) == 0) op.umop = UMOP_FOF;
+    return op;
+  end
+  for (int attempt = 0; attempt < 50; attempt++) begin
+    int sew = (kind == 2) ? eews[$urandom_range(3)] : eew;
+    int lmul8 = 8 << $urandom_range(1);
+    int nf = (kind == 1) ? $urandom_range(1, 7) : 0;
+    int mop = (kind == 1) ? 2 * $urandom_range(1) : 1 + 2 * $urandom_range(1);
+    longint unsigned base = region_addr(PAGE * (1 + $urandom_range(4)) + $urandom_range(255));
+    op = mk_list(0, mop, (kind == 2) ? 64 : eew, sew, lmul8, nf, 1, 0, $urandom_range(1),
+                 $urandom_range(1), $urandom_range(1), base,
+                 longint'((nf + 1) * eew / 8 + $urandom_range(40)), 0, 24);
+    d = decode_spec(op);
+    if (d.legal && d.group_regs <= 8 && d.idx_regs <= 8) break;
+  end
+  op.vl = $urandom_range(1) ? vlmax(8 << op.vtype[4:3], lmul_eighths(op.vtype[2:0])) :
+      $urandom_range(1, vlmax(8 << op.vtype[4:3], lmul_eighths(op.vtype[2:0])));
+  if (op.vl > 64) op.vl = 64;
+  op.avd = pick_list_avd(d.rpf, d.group_regs, !op.vm);
+  return op;
+endfunction
+
+// Reassembly buffer: single errors are counted exactly and change nothing; a
+// double error in a used granule traps with cause 19 and logs cause 7 with the
+// line and read ID; a double error in an unused granule changes nothing
+task automatic test_ecc_rb(int kind);
+  ecc_setup(kind != 0);
+  inj_check_bits = 1;
+  for (int round = 0; round < 30; round++) begin
+    int mode = round % 3;
+    op_t op;
+    dec_t d;
+    vreg_t idx[8];
+    bit [7:0] used[longint unsigned];
+    longint unsigned lines[$];
+    longint unsigned target = 0;
+    elog_t entries[$];
+    int dropped, rb, sd, oi, hits;
+    ecc_round_start();
+    set_arch(0, random_vreg());
+    if (kind == 2) begin
+      longint unsigned values[$];
+      for (int i = 0; i < 64; i++) values.push_back(longint'($urandom_range(3 * PAGE)));
+      set_indices(24, 8, values);
+    end
+    op = ecc_load_op(kind);
+    d  = decode(op);
+    used_granules(op, used);
+    foreach (used[l]) lines.push_back(l);
+    if (lines.size() == 0) mode = 0;
+
+    if (mode == 0) begin
+      inj_kth[ECC_RB] = 0;
+      inj_granules[ECC_RB] = 8'($urandom_range(1, 255));
+      inj_rate_per_mille[ECC_RB] = 400;
+    end else if (mode == 1) begin
+      // A byte of a random active element
+      int e, f, b;
+      longint unsigned pa;
+      gather_arch(op.avs2, d.idx_regs, idx);
+      do e = $urandom_range(op.vstart, d.evl - 1); while (!elem_active(op, d, ref_arch[0], e));
+      f = $urandom_range(d.nfields - 1);
+      b = $urandom_range(d.ebytes - 1);
+      void'(translate(elem_va(op, d, idx, e, f) + longint'(b), 0, pa));
+      target = pa >> 6;
+      set_granule(rb_dbe, target, int'(pa[5:3]));
+      if ($urandom_range(3) == 0) set_granule(rb_dbe, target, $urandom_range(7));
+    end else begin
+      longint unsigned spare[$];
+      foreach (lines[k]) if (used[lines[k]] != 8'hFF) spare.push_back(lines[k]);
+      if (spare.size() == 0) mode = 0;
+      else begin
+        int g;
+        target = spare[$urandom_range(spare.size()-1)];
+        do g = $urandom_range(7); while (used[target][g]);
+        set_granule(rb_dbe, target, g);
+      end
+    end
+    push(op);
+    wait_ops_done();
+    drain();
+
+    ce_read(rb, sd, oi);
+    elog_drain(entries, dropped);
+    if (rb != inj_sbe_granules[ECC_RB])
+      fail($sformatf("round %0d: CE_RB = %0d after %0d corrected granules (%s)", round, rb,
+                     inj_sbe_granules[ECC_RB], op_str(op)));
+    hits = 0;
+    foreach (inj_log[k]) if (inj_log[k].array == ECC_RB && inj_log[k].dbe != 0) hits++;
+    if (mode == 1) begin
+      if (entries.size() + dropped == 0 || entries.size() + dropped > hits)
+        fail($sformatf("round %0d: %0d log entries and %0d dropped for %0d bad beats of line %h:%s",
+                       round, entries.size(), dropped, hits, target << 6, elog_str(entries)));
+      foreach (entries[k]) begin
+        bit known_id = 0;
+        foreach (inj_log[j])
+          if (inj_log[j].array == ECC_RB && inj_log[j].dbe != 0 && inj_log[j].addr == entries[k].id)
+            known_id = 1;
+        if (entries[k].cause != 7 || entries[k].addr != target << 6 || !entries[k].id_valid ||
+            !known_id)
+          fail($sformatf("round %0d: log%s, expected cause 7 at %h with a read ID of that line",
+                         round, elog_str(entries), target << 6));
+      end
+      expect_status(32'h4, $sformatf("round %0d", round));
+    end else begin
+      if (entries.size() != 0)
+        fail($sformatf("round %0d (%s): log%s, expected none", round,
+                       mode == 0 ? "single errors" : "unused granule", elog_str(entries)));
+      if (mode == 2 && hits == 0)
+        fail($sformatf("round %0d: line %h was not read", round, target << 6));
+      expect_status(32'h0, $sformatf("round %0d", round));
+    end
+  end
+  inj_clear();
+  rb_dbe.delete();
+endtask
+
+// Read watchdog: a beat within RD_WDOG cycles never times out, one past
+// L + L/4 + 8 is an access fault; with RD_WDOG = 0 nothing times out
+task automatic test_read_wdog_bound();
+  int eews[4] = '{8, 16, 32, 64};
+  ecc_setup(0);
+  for (int round = 0; round < 16; round++) begin
+    int limit = (round % 4 == 3) ? 0 : 32 + $urandom_range(200);
+    int eew = eews[round%4];
+    longint unsigned base = region_addr($urandom_range(REGION_PAGES * PAGE - 1200));
+    longint unsigned pa;
+    op_t op = us_op(0, eew, eew, 64, $urandom_range(1), $urandom_range(1), $urandom_range(1),
+                    base);
+    elog_t entries[$];
+    int dropped;
+    ecc_round_start();
+    set_arch(0, random_vreg());
+    reg_wr(REG_RD_WDOG, 32'(limit));
+    op.vl = vlmax(eew, 64);
+    if (round % 5 == 4) op.umop = UMOP_FOF;
+    void'(translate(base + longint'($urandom_range(op.vl * eew / 8 - 1)), 0, pa));
+    rd_hold.delete();
+    rd_timeout.delete();
+    if (limit == 0) rd_hold[pa>>6] = 700;
+    else if (round % 2) rd_timeout[pa>>6] = limit + limit / 4 + 8 + 2;
+    else rd_hold[pa>>6] = limit - 16;
+    push(op);
+    push(us_op(0, eew, eew, 8, 1, 0, 0, base + 64'd600));
+    wait_ops_done();
+    drain();
+    elog_drain(entries, dropped);
+    if (entries.size() != 0) fail($sformatf("round %0d: log%s after a read timeout", round,
+                                            elog_str(entries)));
+  end
+  rd_hold.delete();
+  rd_timeout.delete();
+  reg_wr(REG_RD_WDOG, 32'h1000);
+endtask
+
+// Write watchdog: a late B logs cause 3 with line and AWID, the store leaves
+// the op table (a younger strided load of other lines completes before the late
+// B), and a later store to the same bytes waits for the late B
+task automatic test_write_timeout();
+  ecc_setup(1);
+  for (int round = 0; round < 6; round++) begin
+    int limit = 64 + $urandom_range(100);
+    int bound = limit + limit / 4 + 8;
+    longint unsigned base = region_addr(PAGE * (2 + round) + 64 * $urandom_range(8));
+    longint unsigned pa, target;
+    int aw_id = -1;
+    longint unsigned aw_at = 0, late_b = 0, load_done = 0;
+    int load_seq;
+    bit load_seen = 0;
+    op_t first = mk_op(1, UMOP_NORMAL, 64, 64, 64, 64, 0, 1, 0, 0, base, 8);
+    op_t second = mk_op(1, UMOP_NORMAL, 64, 64, 16, 16, 0, 1, 0, 0, base, 16);
+    op_t load = mk_list(0, 2, 64, 64, 8, 0, 8, 0, 1, 0, 0, base + 64'd8192, 64'd200, 0, 24);
+    logic [31:0] status;
+    elog_t entries[$];
+    int dropped;
+    ecc_round_start();
+    reg_wr(REG_WR_WDOG, 32'(limit));
+    for (int r = 8; r < 16; r++) set_arch(r, random_vreg());
+    load.avd = 24;
+    void'(translate(base + 64'd64 * $urandom_range(1), 1, pa));
+    target = pa >> 6;
+    wr_hold[target] = bound + 300;
+    aw_events.delete();
+    b_events.delete();
+    push(first);
+    load_seq = seq_next + 1;
+    push(load);
+    while (aw_id < 0) begin
+      @(posedge clk);
+      foreach (aw_events[k]) if (aw_events[k].line == target) begin
+        aw_id = aw_events[k].id;
+        aw_at = aw_events[k].at;
+      end
+    end
+    wr_hold.delete(target);
+    push(second);
+
+    // The log entry comes within the bound, and the younger load finishes first
+    while (now < aw_at + longint'(bound) + 4) @(posedge clk);
+    reg_rd(REG_ELOG_STATUS, status);
+    if (status[2:0] != 1)
+      fail($sformatf("round %0d: ELOG_STATUS = %h %0d cycles after the AW of the held write",
+                     round, status, now - aw_at));
+    while (late_b == 0) begin
+      int k = rob_find_seq(load_seq);
+      if (k >= 0) load_seen = 1;
+      if (load_done == 0 && load_seen && (k < 0 || rob[k].completed)) load_done = now;
+      foreach (b_events[j]) if (b_events[j].id == aw_id && b_events[j].at > aw_at)
+        late_b = b_events[j].at;
+      @(posedge clk);
+    end
+    if (load_done == 0)
+      fail($sformatf("round %0d: the strided load had not completed when the late B came", round));
+    wait_ops_done();
+    drain();
+    elog_drain(entries, dropped);
+    if (entries.size() != 1 || entries[0].cause != 3 || entries[0].addr != target << 6 ||
+        !entries[0].id_valid || entries[0].id != aw_id)
+      fail($sformatf("round %0d: log%s, expected one entry of cause 3 at %h with AWID %0d",
+                     round, elog_str(entries), target << 6, aw_id));
+    foreach (aw_events[k])
+      if (aw_events[k].line == target && aw_events[k].at > aw_at && aw_events[k].at <= late_b)
+        fail($sformatf("round %0d: second write of line %h at cycle %0d, before the late B at %0d",
+                       round, target << 6, aw_events[k].at, late_b));
+    expect_status(32'h1, $sformatf("round %0d", round));
+  end
+  reg_wr(REG_WR_WDOG, 32'h1000);
+endtask
+
+// Bytes that an op of the store kinds built for every release sends, by
+// physical address, with the elements and register bytes they come from
+typedef struct {
+  longint unsigned pa;
+  int elem;
+  int reg_num;
+  int reg_byte;
+} store_byte_t;
+
+function automatic void store_bytes(op_t op, output store_byte_t bytes[$]);
+  dec_t d = decode(op);
+  vreg_t idx[8];
+  bytes.delete();
+  gather_arch(op.avs2, d.idx_regs, idx);
+  for (int i = op.vstart; i < d.evl; i++) begin
+    if (!elem_active(op, d, ref_arch[0], i)) continue;
+    for (int f = 0; f < d.nfields; f++)
+      for (int b = 0; b < d.ebytes; b++) begin
+        int pos = i * d.ebytes + b;
+        longint unsigned pa;
+        void'(translate(elem_va(op, d, idx, i, f) + longint'(b), 1, pa));
+        bytes.push_back('{pa: pa, elem: i, reg_num: f * d.rpf + pos / VLENB,
+                          reg_byte: pos % VLENB});
+      end
+  end
+endfunction
+
+// The model's store bytes that are not sent: memory keeps what it held before
+function automatic void unsend(store_byte_t bytes[$], bit drop[$],
+                               byte unsigned old_bytes[longint unsigned]);
+  foreach (bytes[k]) begin
+    longint unsigned pa = bytes[k].pa;
+    if (!drop[k]) continue;
+    if (pending.exists(pa)) pending.delete(pa);
+    ref_mem[pa] = old_bytes[pa];
+  end
+endfunction
+
+// Store data slots: a single error is counted and changes nothing; a double
+// error with a strobed byte suppresses that line and logs cause 4, whether it
+// arrives at capture, after completion or after commit
+task automatic test_ecc_sd();
+  int eews[4] = '{8, 16, 32, 64};
+  ecc_setup(0);
+  inj_check_bits = 1;
+  for (int round = 0; round < 36; round++) begin
+    int point = round % 3;
+    int bits = 1 + (round / 3) % 2;
+    int eew = eews[$urandom_range(3)];
+    longint unsigned base = region_addr(PAGE * $urandom_range(1, 20) + $urandom_range(4000));
+    bit full = $urandom_range(1) || point == 2;
+    op_t op;
+    int target_reg, g, rb, sd, oi, dropped;
+    store_byte_t bytes[$];
+    bit drop[$];
+    byte unsigned old_bytes[longint unsigned];
+    bit bad_line[longint unsigned];
+    elog_t entries[$];
+    ecc_round_start();
+    if ($urandom_range(2) != 0) base = base & ~longint'(eew / 8 - 1);
+    op = mk_op(1, UMOP_NORMAL, eew, eew, 64, full ? vlmax(eew, 64) : $urandom_range(1, vlmax(
+               eew, 64)), 0, full || $urandom_range(1), 0, 0, base, 8);
+    if (!full && $urandom_range(3) == 0) op.vstart = $urandom_range(op.vl - 1);
+    set_arch(0, random_vreg());
+    for (int r = 8; r < 16; r++) set_arch(r, random_vreg());
+    g = $urandom_range(7);
+    store_bytes(op, bytes);
+    target_reg = (point == 2) ? 7 : bytes[$urandom_range(bytes.size()-1)].reg_num;
+    foreach (bytes[k]) begin
+      old_bytes[bytes[k].pa] = ref_rd(bytes[k].pa);
+      if (bits == 2 && bytes[k].reg_num == target_reg && bytes[k].reg_byte / 8 == g)
+        bad_line[bytes[k].pa>>6] = 1;
+    end
+    foreach (bytes[k]) drop.push_back(bad_line.exists(bytes[k].pa >> 6));
+
+    case (point)
+      0: begin
+        inj_match_on[ECC_SD] = 1;
+        inj_match_data[ECC_SD] = ref_arch[8+target_reg];
+        inj_granules[ECC_SD] = 8'(1 << g);
+        inj_bits[ECC_SD] = bits;
+        push(op);
+        wait_ops_done();
+      end
+      1: begin
+        commit_hold = 1;
+        push(op);
+        while (!(rob.size() != 0 && rob[0].completed)) @(posedge clk);
+        if (inj_find_and_flip(ECC_SD, ref_arch[8+target_reg], bits == 1 ? 8'(1 << g) : 8'h0,
+                              bits == 2 ? 8'(1 << g) : 8'h0) < 0)
+          fail($sformatf("round %0d: no store slot holds register %0d", round, target_reg));
+        commit_hold = 0;
+        wait_ops_done();
+      end
+      default: begin
+        u_axi.aw_ready_percent = 0;
+        push(op);
+        wait_ops_done();
+        if (inj_find_and_flip(ECC_SD, ref_arch[8+target_reg], bits == 1 ? 8'(1 << g) : 8'h0,
+                              bits == 2 ? 8'(1 << g) : 8'h0) < 0)
+          fail($sformatf("round %0d: no store slot holds register %0d", round, target_reg));
+        u_axi.aw_ready_percent = 100;
+      end
+    endcase
+    unsend(bytes, drop, old_bytes);
+    drain();
+
+    ce_read(rb, sd, oi);
+    elog_drain(entries, dropped);
+    if (bits == 1 && full && op.vm && sd != 1)
+      fail($sformatf("round %0d: CE_SD = %0d after one corrected granule in a slot read once",
+                     round, sd));
+    if (sd > inj_sbe_granules[ECC_SD])
+      fail($sformatf("round %0d: CE_SD = %0d after %0d corrected granules", round, sd,
+                     inj_sbe_granules[ECC_SD]));
+    if (entries.size() != bad_line.size())
+      fail($sformatf("round %0d (point %0d, %s): log%s, expected %0d entries of cause 4", round,
+                     point, op_str(op), elog_str(entries), bad_line.size()));
+    foreach (entries[k])
+      if (entries[k].cause != 4 || !bad_line.exists(entries[k].addr >> 6) ||
+          entries[k].addr[5:0] != 0)
+        fail($sformatf("round %0d: log%s, expected cause 4 on the lines with a bad strobed byte",
+                       round, elog_str(entries)));
+    expect_status(bad_line.size() != 0 ? 32'h1 : 32'h0, $sformatf("round %0d", round));
+  end
+  inj_clear();
+endtask
+
+// Operand images of stores. Masked unit-stride stores read their mask image in
+// the perform pass only: a double error there drops the elements of the bad
+// granule and logs cause 5 with address 0. Scatters (list) also trap with cause
+// 19 when the check pass meets the bad granule.
+task automatic test_ecc_oi(bit scatter);
+  int eews[4] = '{8, 16, 32, 64};
+  ecc_setup(scatter);
+  inj_check_bits = 1;
+  for (int round = 0; round < 24; round++) begin
+    int point = round % 2;
+    int bits = 1 + (round / 2) % 2;
+    int eew = eews[$urandom_range(3)];
+    op_t op;
+    dec_t d;
+    int g, target_reg, rb, sd, oi, dropped;
+    bit on_mask;
+    vreg_t target;
+    store_byte_t bytes[$];
+    bit drop[$];
+    byte unsigned old_bytes[longint unsigned];
+    elog_t entries[$];
+    ecc_round_start();
+    set_arch(0, random_vreg());
+    for (int r = 8; r < 16; r++) set_arch(r, random_vreg());
+    if (scatter) begin
+      // Distinct 64-bit indices, so no byte is written by two elements
+      longint unsigned values[$];
+      for (int i = 0; i < 64; i++) values.push_back(longint'(i * 72 + $urandom_range(7) * 8));
+      values.shuffle();
+      set_indices(24, 8, values);
+      op = mk_list(1, 1 + 2 * $urandom_range(1), 64, 64, 64, 0, 64, 0, $urandom_range(1), 0, 0,
+                   region_addr(PAGE * 2), 0, 8, 24);
+      on_mask = !op.vm && $urandom_range(1);
+      target_reg = on_mask ? 0 : $urandom_range(7);
+      target = on_mask ? ref_arch[0] : ref_arch[24+target_reg];
+    end else begin
+      op = mk_op(1, UMOP_NORMAL, eew, eew, 64, $urandom_range(1, vlmax(eew, 64)), 0, 0, 0, 0,
+                 region_addr(PAGE * $urandom_range(1, 20) + $urandom_range(3000)), 8);
+      on_mask = 1;
+      target_reg = 0;
+      target = ref_arch[0];
+    end
+    d = decode(op);
+    g = $urandom_range(7);
+
+    // Elements whose mask bit or index is in the bad granule
+    store_bytes(op, bytes);
+    foreach (bytes[k]) begin
+      int i = bytes[k].elem;
+      bit bad = on_mask ? (i / 64 == g) : (i * 8 / VLENB == target_reg && (i * 8 % VLENB) / 8 == g);
+      old_bytes[bytes[k].pa] = ref_rd(bytes[k].pa);
+      drop.push_back(bits == 2 && bad);
+    end
+
+    if (point == 0) begin
+      inj_match_on[ECC_OI] = 1;
+      inj_match_data[ECC_OI] = target;
+      inj_granules[ECC_OI] = 8'(1 << g);
+      inj_bits[ECC_OI] = bits;
+      if (scatter && bits == 2) begin
+        img_poison_on = 1;
+        img_poison_mask = on_mask ? 8'(1 << g) : 8'h0;
+        foreach (img_poison_idx[r]) img_poison_idx[r] = (!on_mask && r == target_reg) ? 8'(1 << g) : 8'h0;
+      end
+      push(op);
+      wait_ops_done();
+      img_poison_on = 0;
+      if (!scatter) unsend(bytes, drop, old_bytes);
+    end else begin
+      commit_hold = 1;
+      push(op);
+      while (!(rob.size() != 0 && rob[0].completed)) @(posedge clk);
+      if (inj_find_and_flip(ECC_OI, target, bits == 1 ? 8'(1 << g) : 8'h0,
+                            bits == 2 ? 8'(1 << g) : 8'h0) < 0)
+        fail($sformatf("round %0d: no operand image holds the %s register", round,
+                       on_mask ? "mask" : "index"));
+      commit_hold = 0;
+      wait_ops_done();
+      unsend(bytes, drop, old_bytes);
+    end
+    drain();
+
+    ce_read(rb, sd, oi);
+    elog_drain(entries, dropped);
+    if (bits == 1 && oi < 1)
+      fail($sformatf("round %0d: CE_OI = %0d after a corrected granule in an image", round, oi));
+    foreach (entries[k])
+      if (entries[k].cause != 5 || entries[k].addr != 0)
+        fail($sformatf("round %0d: log%s, expected cause 5 at address 0", round,
+                       elog_str(entries)));
+    if (bits == 1 && entries.size() != 0)
+      fail($sformatf("round %0d: log%s after a single error", round, elog_str(entries)));
+    if (bits == 2 && (point == 1 || !scatter) && entries.size() != 1)
+      fail($sformatf("round %0d (point %0d, %s): log%s, expected one entry of cause 5", round,
+                     point, op_str(op), elog_str(entries)));
+    expect_status(entries.size() != 0 ? 32'h1 : 32'h0, $sformatf("round %0d", round));
+  end
+  inj_clear();
+  img_poison_on = 0;
+endtask
+
+// BRESP errors: each logged with its line and AWID, in B order
+task automatic test_bresp_log();
+  ecc_setup(0);
+  for (int round = 0; round < 8; round++) begin
+    longint unsigned base = region_addr(PAGE * (1 + round) + 64 * $urandom_range(20));
+    longint unsigned pa;
+    int want = 0;
+    elog_t entries[$];
+    int dropped;
+    ecc_round_start();
+    aw_events.delete();
+    b_events.delete();
+    wr_err.delete();
+    for (int r = 0; r < 4; r++) begin
+      void'(translate(base + 64 * r, 1, pa));
+      if ($urandom_range(1) || r == 0) begin
+        wr_err[pa>>6] = 2'($urandom_range(2, 3));
+        want++;
+      end
+    end
+    push(mk_op(1, UMOP_NORMAL, 64, 64, 32, 32, 0, 1, 0, 0, base, 8));
+    wait_ops_done();
+    drain();
+    elog_drain(entries, dropped);
+    if (entries.size() != want)
+      fail($sformatf("round %0d: log%s, expected %0d entries", round, elog_str(entries), want));
+    begin
+      int k = 0;
+      foreach (b_events[j]) begin
+        if (b_events[j].resp < 2) continue;
+        if (k < entries.size() &&
+            (entries[k].cause != b_events[j].resp - 1 || entries[k].addr != b_events[j].line << 6 ||
+             !entries[k].id_valid || entries[k].id != b_events[j].id))
+          fail($sformatf("round %0d: log entry %0d%s, expected cause %0d at %h with AWID %0d",
+                         round, k, elog_str(entries), b_events[j].resp - 1, b_events[j].line << 6,
+                         b_events[j].id));
+        k++;
+      end
+    end
+    expect_status(32'h1, $sformatf("round %0d", round));
+  end
+  wr_err.delete();
+endtask
+
+// The log keeps its four oldest entries, then counts what it drops up to 255;
+// clearing the overflow clears the count
+task automatic test_elog_overflow();
+  longint unsigned base = region_addr(PAGE * 3);
+  logic [31:0] status;
+  elog_t entries[$];
+  int dropped, errors = 0;
+  ecc_setup(0);
+  for (int r = 0; r < 8; r++) begin
+    longint unsigned pa;
+    void'(translate(base + 64 * r, 1, pa));
+    wr_err[pa>>6] = 2'(2 + r % 2);
+  end
+  b_events.delete();
+  for (int n = 0; n < 34; n++) begin
+    push(mk_op(1, UMOP_NORMAL, 64, 64, 64, 64, 0, 1, 0, 0, base, 8));
+    errors += 8;
+    if (n == 0) begin
+      wait_ops_done();
+      drain();
+      reg_rd(REG_ELOG_STATUS, status);
+      if (status[2:0] != 4 || !status[8] || status[23:16] != 4)
+        fail($sformatf("ELOG_STATUS = %h after 8 errors, expected 4 entries, overflow, 4 dropped",
+                       status));
+      expect_status(32'h3, "after 8 errors");
+    end
+  end
+  wait_ops_done();
+  drain();
+  reg_rd(REG_ELOG_STATUS, status);
+  if (status[2:0] != 4 || !status[8] || status[23:16] != 255)
+    fail($sformatf("ELOG_STATUS = %h after %0d errors, expected 4 entries and 255 dropped",
+                   status, errors));
+  reg_wr(REG_IRQ_STATUS, 32'h2);
+  reg_rd(REG_ELOG_STATUS, status);
+  if (status[2:0] != 4 || status[8] || status[23:16] != 0)
+    fail($sformatf("ELOG_STATUS = %h after the overflow was cleared", status));
+  elog_drain(entries, dropped);
+  begin
+    int k = 0;
+    foreach (b_events[j]) begin
+      if (k >= 4) break;
+      if (entries[k].cause != b_events[j].resp - 1 || entries[k].addr != b_events[j].line << 6 ||
+          entries[k].id != b_events[j].id)
+        fail($sformatf("log%s: entry %0d is not the error of the B at cycle %0d", elog_str(entries),
+                       k, b_events[j].at));
+      k++;
+    end
+  end
+  expect_status(32'h1, "after the overflow was cleared");
+  reg_wr(REG_IRQ_STATUS, 32'h1);
+  expect_status(32'h0, "after every status bit was cleared");
+  wr_err.delete();
+endtask
+
+// Counters saturate at 0xFFFF and a write clears them
+task automatic test_ce_saturate();
+  int rb, sd, oi;
+  ecc_setup(0);
+  inj_every[ECC_RB] = 1;
+  inj_every[ECC_SD] = 1;
+  inj_granules[ECC_RB] = 8'hFF;
+  inj_granules[ECC_SD] = 8'hFF;
+  for (int n = 0; n < 4; n++) begin
+    push(mk_op(n % 2, UMOP_NORMAL, 64, 64, 64, 64, 0, 1, 0, 0, region_addr(PAGE * (1 + n)), 8));
+  end
+  wait_ops_done();
+  drain();
+  ce_read(rb, sd, oi);
+  if (rb != 128 || sd != 128)
+    fail($sformatf("CE_RB = %0d, CE_SD = %0d after 128 corrected granules each", rb, sd));
+  for (int n = 0; n < 2060; n++)
+    push(mk_op(n % 2, UMOP_NORMAL, 64, 64, 64, 64, 0, 1, 0, 0,
+               region_addr(PAGE * (1 + n % 16) + 512 * (n % 8)), 8));
+  wait_ops_done();
+  drain();
+  ce_read(rb, sd, oi);
+  if (rb != 16'hFFFF || sd != 16'hFFFF)
+    fail($sformatf("CE_RB = %h, CE_SD = %h after %0d and %0d corrected granules", rb, sd,
+                   inj_sbe_granules[ECC_RB], inj_sbe_granules[ECC_SD]));
+  ce_clear();
+  push(mk_op(0, UMOP_NORMAL, 64, 64, 64, 64, 0, 1, 0, 0, region_addr(PAGE), 8));
+  wait_ops_done();
+  drain();
+  ce_read(rb, sd, oi);
+  if (rb != 64 || sd != 0) fail($sformatf("CE_RB = %0d, CE_SD = %0d after a clear and one load",
+                                          rb, sd));
+  inj_clear();
+endtask
+
+// Random mix with single errors in every array, double errors on some read
+// lines, read and write errors, held responses and kills
+task automatic test_random_ecc(int ops);
+  int rb, sd, oi, dropped;
+  elog_t entries[$];
+  ecc_setup(0);
+  stress_models();
+  inj_check_bits = 1;
+  inj_rate_per_mille[ECC_RB] = 30;
+  inj_rate_per_mille[ECC_SD] = 30;
+  inj_rate_per_mille[ECC_OI] = 30;
+  for (int n = 0; n < 8; n++) begin
+    longint unsigned pa;
+    void'(translate(region_addr($urandom_range(REGION_PAGES * PAGE - 1)), 0, pa));
+    if (n < 5) set_granule(rb_dbe, pa >> 6, $urandom_range(7));
+    else if (n < 7) rd_err[pa>>6] = 2'($urandom_range(2, 3));
+    else wr_err[pa>>6] = 2'($urandom_range(2, 3));
+  end
+  u_axi.hold_percent = 2;
+  kill_per_mille = 10;
+  for (int n = 0; n < ops; n++) push(random_op(REGION_VA, REGION_PAGES * PAGE, 4));
+  wait_ops_done();
+  drain();
+  ce_read(rb, sd, oi);
+  elog_drain(entries, dropped);
+  info($sformatf("corrected RB %0d of %0d, SD %0d of %0d, OI %0d of %0d; log%s, %0d dropped", rb,
+                 inj_sbe_granules[ECC_RB], sd, inj_sbe_granules[ECC_SD], oi,
+                 inj_sbe_granules[ECC_OI], elog_str(entries), dropped));
+  if (rb > inj_sbe_granules[ECC_RB] || sd > inj_sbe_granules[ECC_SD] ||
+      oi > inj_sbe_granules[ECC_OI])
+    fail("a CE counter is above the number of corrected granules injected");
+  if (inj_sbe_granules[ECC_RB] > 20 && rb == 0) fail("CE_RB stayed 0");
+  foreach (entries[k]) begin
+    bit ok = 0;
+    if (entries[k].cause == 7 && rb_dbe.exists(entries[k].addr >> 6)) ok = 1;
+    if (entries[k].cause inside {1, 2} && wr_err.exists(entries[k].addr >> 6)) ok = 1;
+    if (!ok) fail($sformatf("log%s: entry %0d has no injected error", elog_str(entries), k));
+  end
+  inj_clear();
+  rb_dbe.delete();
+  rd_err.delete();
 endtask

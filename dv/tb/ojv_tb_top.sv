@@ -1276,6 +1276,7 @@ module ojv_tb_top;
          ));
   endfunction
 
+  `include "ojv_tb_ecc.svh"
   `include "ojv_tb_tests.svh"
 
   // ---------------------------------------------------------------------------
