@@ -1166,11 +1166,13 @@ task automatic test_late_fault_after_timeout();
     while (!(rob.size() != 0 && rob[0].completed)) @(posedge clk);
     e = rob[0];
 
-    // No byte of an element on line 0 may have been written
+    // No byte of an element on line 0 may have been written, except the
+    // all-ones fill of a masked-off element, which needs no memory data
     for (int i = 0; i < 64 / ebytes; i++) begin
       int r = e.op.vd + (i * ebytes) / 64;
+      bit fill = !e.op.vm && !ref_arch[0][i];
       for (int b = 0; b < ebytes; b++)
-      if (written[r][(i*ebytes+b)%64])
+      if (written[r][(i*ebytes+b)%64] && !(fill && vrf[r][((i*ebytes+b)%64)*8+:8] == 8'hFF))
         fail($sformatf(
              "VRF write of element %0d (p%0d byte %0d) from the timed-out line %h",
              i,
@@ -2495,18 +2497,18 @@ task automatic run_test(string name);
     "restore_kill_reuse": which = 52;
     "list_load_between_stores": which = 53;
     "gather_after_held_store": which = 54;
-    "ecc_rb_unit": {which, arg0} = {32'd80, 32'd0};
-    "ecc_rb_segment": {which, arg0} = {32'd80, 32'd1};
-    "ecc_rb_gather": {which, arg0} = {32'd80, 32'd2};
-    "read_wdog_bound": which = 81;
-    "write_timeout": which = 82;
-    "ecc_sd": which = 83;
-    "ecc_oi_mask": {which, arg0} = {32'd84, 32'd0};
-    "ecc_oi_scatter": {which, arg0} = {32'd84, 32'd1};
-    "bresp_log": which = 85;
-    "elog_overflow": which = 86;
-    "ce_saturate": which = 87;
-    "random_ecc": {which, arg0} = {32'd88, 32'd1500};
+    "ecc_rb_unit": {which, arg0} = {32'd720, 32'd0};
+    "ecc_rb_segment": {which, arg0} = {32'd720, 32'd1};
+    "ecc_rb_gather": {which, arg0} = {32'd720, 32'd2};
+    "read_wdog_bound": which = 721;
+    "write_timeout": which = 722;
+    "ecc_sd": which = 723;
+    "ecc_oi_mask": {which, arg0} = {32'd724, 32'd0};
+    "ecc_oi_scatter": {which, arg0} = {32'd724, 32'd1};
+    "bresp_log": which = 725;
+    "elog_overflow": which = 726;
+    "ce_saturate": which = 727;
+    "random_ecc": {which, arg0} = {32'd728, 32'd1500};
     default: fail($sformatf("unknown test %s", name));
   endcase
   case (which)
@@ -2574,15 +2576,15 @@ task automatic run_test(string name);
     52: test_restore_kill_reuse();
     53: test_list_load_between_stores();
     54: test_gather_after_held_store();
-    80: test_ecc_rb(arg0);
-    81: test_read_wdog_bound();
-    82: test_write_timeout();
-    83: test_ecc_sd();
-    84: test_ecc_oi(arg0);
-    85: test_bresp_log();
-    86: test_elog_overflow();
-    87: test_ce_saturate();
-    88: test_random_ecc(arg0);
+    720: test_ecc_rb(arg0);
+    721: test_read_wdog_bound();
+    722: test_write_timeout();
+    723: test_ecc_sd();
+    724: test_ecc_oi(arg0);
+    725: test_bresp_log();
+    726: test_elog_overflow();
+    727: test_ce_saturate();
+    728: test_random_ecc(arg0);
     default: test_perf(arg0, arg1);
   endcase
   drain();
@@ -3831,8 +3833,9 @@ task automatic test_elog_overflow();
       if (k >= 4) break;
       if (entries[k].cause != b_events[j].resp - 1 || entries[k].addr != b_events[j].line << 6 ||
           entries[k].id != b_events[j].id)
-        fail($sformatf("log%s: entry %0d is not the error of the B at cycle %0d", elog_str(entries),
-                       k, b_events[j].at));
+        fail($sformatf("log%s: entry %0d is not the error of the B at cycle %0d (cause %0d at %h, AWID %0d)",
+                       elog_str(entries), k, b_events[j].at, b_events[j].resp - 1,
+                       b_events[j].line << 6, b_events[j].id));
       k++;
     end
   end
