@@ -238,6 +238,12 @@ module ojv_lsu #(
   wire [          ENT_W-1:0] img_rd_ent;
   wire [      IMG_IDX_W-1:0] img_rd_idx;
   wire [           VLEN-1:0] img_rd_data;
+  wire [        VLEN/64-1:0] img_rd_bad;
+
+  // agu to ord: poisoned element of a check pass
+  wire                       poison_valid;
+  wire [          ENT_W-1:0] poison_ent;
+  wire [    `OJV_ELEM_W-1:0] poison_elem;
 
   // agu to xlat: line stream
   wire                       lq_valid;
@@ -345,10 +351,30 @@ module ojv_lsu #(
   wire                       rid_free_valid;
   wire [          RID_W-1:0] rid_free_id;
 
-  // Error reporting
-  wire                       werr_valid;
-  wire [                3:0] werr_cause;
-  wire [         LINE_W-1:0] werr_line;
+  // Error reports and corrected-error counts
+  wire                       wtrk_err_valid;
+  wire [                3:0] wtrk_err_cause;
+  wire [         LINE_W-1:0] wtrk_err_line;
+  wire                       wtrk_err_id_valid;
+  wire [                5:0] wtrk_err_id;
+  wire                       asm_err_valid;
+  wire [                3:0] asm_err_cause;
+  wire [         LINE_W-1:0] asm_err_line;
+  wire                       asm_err_id_valid;
+  wire [                5:0] asm_err_id;
+  wire                       agu_err_valid;
+  wire [                3:0] agu_err_cause;
+  wire [         LINE_W-1:0] agu_err_line;
+  wire                       agu_err_id_valid;
+  wire [                5:0] agu_err_id;
+  wire                       wb_err_valid;
+  wire [                3:0] wb_err_cause;
+  wire [         LINE_W-1:0] wb_err_line;
+  wire                       wb_err_id_valid;
+  wire [                5:0] wb_err_id;
+  wire [                3:0] ce_rb_count;
+  wire [                3:0] ce_sd_count;
+  wire [                3:0] ce_oi_count;
   wire [               15:0] rd_wdog_limit;
   wire [               15:0] wr_wdog_limit;
 
@@ -473,6 +499,9 @@ module ojv_lsu #(
       .pchk_fault     (pchk_fault),
       .pchk_elem      (pchk_elem),
       .pchk_cause     (pchk_cause),
+      .poison_valid   (poison_valid),
+      .poison_ent     (poison_ent),
+      .poison_elem    (poison_elem),
       .cpl_valid      (ocpl_valid),
       .cpl_ready      (ocpl_ready),
       .cpl_tag        (ocpl_tag),
@@ -484,83 +513,93 @@ module ojv_lsu #(
 
   ojv_agu #(
       .VLEN   (VLEN),
-      .NUM_OPS(NUM_OPS)
+      .NUM_OPS(NUM_OPS),
+      .PA_W   (PA_W)
   ) u_agu (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .nxt_valid      (nxt_valid),
-      .nxt_take       (nxt_take),
-      .nxt_ent        (nxt_ent),
-      .nxt_pass       (nxt_pass),
-      .nxt_rec        (nxt_rec),
-      .nxt_ppn0       (nxt_ppn0),
-      .nxt_ppn1       (nxt_ppn1),
-      .nxt_pre0       (nxt_pre0),
-      .nxt_pre1       (nxt_pre1),
-      .nxt_status0    (nxt_status0),
-      .nxt_status1    (nxt_status1),
-      .nxt_limit      (nxt_limit),
-      .pass_done_valid(pass_done_valid),
-      .pass_done_ent  (pass_done_ent),
-      .kill_valid     (kill_valid),
-      .kill_ent       (kill_ent),
-      .kill_mask      (kill_mask),
-      .abort_valid    (abort_valid),
-      .abort_tag      (abort_tag),
-      .m_vrfa_valid   (m_vrfa_valid),
-      .m_vrfa_reg     (m_vrfa_reg),
-      .s_vrfa_data    (s_vrfa_data),
-      .pa_st_req_valid(pa_st_req_valid),
-      .pa_st_req_ready(pa_st_req_ready),
-      .pa_st_req_reg  (pa_st_req_reg),
-      .pa_st_rsp_valid(pa_st_rsp_valid),
-      .img_rd_valid   (img_rd_valid),
-      .img_rd_ent     (img_rd_ent),
-      .img_rd_idx     (img_rd_idx),
-      .img_rd_data    (img_rd_data),
-      .lq_valid       (lq_valid),
-      .lq_ready       (lq_ready),
-      .lq_kind        (lq_kind),
-      .lq_last        (lq_last),
-      .lq_ent         (lq_ent),
-      .lq_tag         (lq_tag),
-      .lq_fof         (lq_fof),
-      .lq_va          (lq_va),
-      .lq_pre         (lq_pre),
-      .lq_ppn         (lq_ppn),
-      .lq_status      (lq_status),
-      .lq_bmask       (lq_bmask),
-      .lq_elem        (lq_elem),
-      .lq_reg         (lq_reg),
-      .lq_rel         (lq_rel),
-      .lq_rot         (lq_rot),
-      .lq_list        (lq_list),
-      .lq_ord         (lq_ord),
-      .lq_pieces      (lq_pieces),
-      .lq_check       (lq_check),
-      .fl_valid       (fl_valid),
-      .fl_ready       (fl_ready),
-      .fl_tag         (fl_tag),
-      .fl_reg         (fl_reg),
-      .fl_bmask       (fl_bmask),
-      .fl_restore     (fl_restore),
-      .fl_data        (fl_data),
-      .ri_valid       (ri_valid),
-      .ri_tag         (ri_tag),
-      .ri_vd          (ri_vd),
-      .ri_vdold       (ri_vdold),
-      .ri_eew         (ri_eew),
-      .ri_demul       (ri_demul),
-      .ri_nregs       (ri_nregs),
-      .rs_req_valid   (rs_req_valid),
-      .rs_req_ready   (rs_req_ready),
-      .rs_req_tag     (rs_req_tag),
-      .rs_req_elem    (rs_req_elem),
-      .rs_req_vd      (rs_req_vd),
-      .rs_req_vdold   (rs_req_vdold),
-      .rs_req_eew     (rs_req_eew),
-      .rs_req_demul   (rs_req_demul),
-      .rs_req_nregs   (rs_req_nregs)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .nxt_valid       (nxt_valid),
+      .nxt_take        (nxt_take),
+      .nxt_ent         (nxt_ent),
+      .nxt_pass        (nxt_pass),
+      .nxt_rec         (nxt_rec),
+      .nxt_ppn0        (nxt_ppn0),
+      .nxt_ppn1        (nxt_ppn1),
+      .nxt_pre0        (nxt_pre0),
+      .nxt_pre1        (nxt_pre1),
+      .nxt_status0     (nxt_status0),
+      .nxt_status1     (nxt_status1),
+      .nxt_limit       (nxt_limit),
+      .pass_done_valid (pass_done_valid),
+      .pass_done_ent   (pass_done_ent),
+      .kill_valid      (kill_valid),
+      .kill_ent        (kill_ent),
+      .kill_mask       (kill_mask),
+      .abort_valid     (abort_valid),
+      .abort_tag       (abort_tag),
+      .m_vrfa_valid    (m_vrfa_valid),
+      .m_vrfa_reg      (m_vrfa_reg),
+      .s_vrfa_data     (s_vrfa_data),
+      .pa_st_req_valid (pa_st_req_valid),
+      .pa_st_req_ready (pa_st_req_ready),
+      .pa_st_req_reg   (pa_st_req_reg),
+      .pa_st_rsp_valid (pa_st_rsp_valid),
+      .img_rd_valid    (img_rd_valid),
+      .img_rd_ent      (img_rd_ent),
+      .img_rd_idx      (img_rd_idx),
+      .img_rd_data     (img_rd_data),
+      .img_rd_bad      (img_rd_bad),
+      .poison_valid    (poison_valid),
+      .poison_ent      (poison_ent),
+      .poison_elem     (poison_elem),
+      .agu_err_valid   (agu_err_valid),
+      .agu_err_cause   (agu_err_cause),
+      .agu_err_line    (agu_err_line),
+      .agu_err_id_valid(agu_err_id_valid),
+      .agu_err_id      (agu_err_id),
+      .lq_valid        (lq_valid),
+      .lq_ready        (lq_ready),
+      .lq_kind         (lq_kind),
+      .lq_last         (lq_last),
+      .lq_ent          (lq_ent),
+      .lq_tag          (lq_tag),
+      .lq_fof          (lq_fof),
+      .lq_va           (lq_va),
+      .lq_pre          (lq_pre),
+      .lq_ppn          (lq_ppn),
+      .lq_status       (lq_status),
+      .lq_bmask        (lq_bmask),
+      .lq_elem         (lq_elem),
+      .lq_reg          (lq_reg),
+      .lq_rel          (lq_rel),
+      .lq_rot          (lq_rot),
+      .lq_list         (lq_list),
+      .lq_ord          (lq_ord),
+      .lq_pieces       (lq_pieces),
+      .lq_check        (lq_check),
+      .fl_valid        (fl_valid),
+      .fl_ready        (fl_ready),
+      .fl_tag          (fl_tag),
+      .fl_reg          (fl_reg),
+      .fl_bmask        (fl_bmask),
+      .fl_restore      (fl_restore),
+      .fl_data         (fl_data),
+      .ri_valid        (ri_valid),
+      .ri_tag          (ri_tag),
+      .ri_vd           (ri_vd),
+      .ri_vdold        (ri_vdold),
+      .ri_eew          (ri_eew),
+      .ri_demul        (ri_demul),
+      .ri_nregs        (ri_nregs),
+      .rs_req_valid    (rs_req_valid),
+      .rs_req_ready    (rs_req_ready),
+      .rs_req_tag      (rs_req_tag),
+      .rs_req_elem     (rs_req_elem),
+      .rs_req_vd       (rs_req_vd),
+      .rs_req_vdold    (rs_req_vdold),
+      .rs_req_eew      (rs_req_eew),
+      .rs_req_demul    (rs_req_demul),
+      .rs_req_nregs    (rs_req_nregs)
   );
 
   ojv_xlat #(
@@ -850,12 +889,30 @@ module ojv_lsu #(
       .m_axi_bresp    (m_axi_bresp),
       .st_done_valid  (st_done_valid),
       .st_done_ent    (st_done_ent),
-      .werr_valid     (werr_valid),
-      .werr_cause     (werr_cause),
-      .werr_line      (werr_line),
+      .werr_valid     (wtrk_err_valid),
+      .werr_cause     (wtrk_err_cause),
+      .werr_line      (wtrk_err_line),
       .wr_wdog_limit  (wr_wdog_limit),
       .idle           (st_idle)
   );
+
+  // Error sources not yet driven
+  assign img_rd_bad = {(VLEN / 64) {1'b0}};
+  assign wtrk_err_id_valid = 1'b0;
+  assign wtrk_err_id = 6'd0;
+  assign asm_err_valid = 1'b0;
+  assign asm_err_cause = 4'd0;
+  assign asm_err_line = {LINE_W{1'b0}};
+  assign asm_err_id_valid = 1'b0;
+  assign asm_err_id = 6'd0;
+  assign wb_err_valid = 1'b0;
+  assign wb_err_cause = 4'd0;
+  assign wb_err_line = {LINE_W{1'b0}};
+  assign wb_err_id_valid = 1'b0;
+  assign wb_err_id = 6'd0;
+  assign ce_rb_count = 4'd0;
+  assign ce_sd_count = 4'd0;
+  assign ce_oi_count = 4'd0;
 
   ojv_regs #(
       .VLEN    (VLEN),
@@ -863,22 +920,42 @@ module ojv_lsu #(
       .NUM_WIDS(NUM_WIDS),
       .PA_W    (PA_W)
   ) u_regs (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .s_apb_psel   (s_apb_psel),
-      .s_apb_penable(s_apb_penable),
-      .s_apb_pwrite (s_apb_pwrite),
-      .s_apb_paddr  (s_apb_paddr),
-      .s_apb_pwdata (s_apb_pwdata),
-      .s_apb_prdata (s_apb_prdata),
-      .s_apb_pready (s_apb_pready),
-      .s_apb_pslverr(s_apb_pslverr),
-      .werr_valid   (werr_valid),
-      .werr_cause   (werr_cause),
-      .werr_line    (werr_line),
-      .rd_wdog_limit(rd_wdog_limit),
-      .wr_wdog_limit(wr_wdog_limit),
-      .irq          (irq)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_apb_psel       (s_apb_psel),
+      .s_apb_penable    (s_apb_penable),
+      .s_apb_pwrite     (s_apb_pwrite),
+      .s_apb_paddr      (s_apb_paddr),
+      .s_apb_pwdata     (s_apb_pwdata),
+      .s_apb_prdata     (s_apb_prdata),
+      .s_apb_pready     (s_apb_pready),
+      .s_apb_pslverr    (s_apb_pslverr),
+      .wtrk_err_valid   (wtrk_err_valid),
+      .wtrk_err_cause   (wtrk_err_cause),
+      .wtrk_err_line    (wtrk_err_line),
+      .wtrk_err_id_valid(wtrk_err_id_valid),
+      .wtrk_err_id      (wtrk_err_id),
+      .asm_err_valid    (asm_err_valid),
+      .asm_err_cause    (asm_err_cause),
+      .asm_err_line     (asm_err_line),
+      .asm_err_id_valid (asm_err_id_valid),
+      .asm_err_id       (asm_err_id),
+      .agu_err_valid    (agu_err_valid),
+      .agu_err_cause    (agu_err_cause),
+      .agu_err_line     (agu_err_line),
+      .agu_err_id_valid (agu_err_id_valid),
+      .agu_err_id       (agu_err_id),
+      .wb_err_valid     (wb_err_valid),
+      .wb_err_cause     (wb_err_cause),
+      .wb_err_line      (wb_err_line),
+      .wb_err_id_valid  (wb_err_id_valid),
+      .wb_err_id        (wb_err_id),
+      .ce_rb_count      (ce_rb_count),
+      .ce_sd_count      (ce_sd_count),
+      .ce_oi_count      (ce_oi_count),
+      .rd_wdog_limit    (rd_wdog_limit),
+      .wr_wdog_limit    (wr_wdog_limit),
+      .irq              (irq)
   );
 
   ojv_cpl_arb u_cpl_arb (
