@@ -76,7 +76,7 @@ runs, in order:
 | --- | --- | --- | --- |
 | LMUL-8 `vle64` stream, line-aligned base | 0.9 lines/cycle | 0.913 | `make test` (`perf_vle64_aligned`) |
 | LMUL-8 `vle64` stream, base 64m + 8 | 0.9 lines/cycle | 0.927 | `make test` (`perf_vle64_misaligned`) |
-| LMUL-8 `vse64` stream, line-aligned base | 0.9 lines/cycle | 0.961 | `make test` (`perf_vse64_aligned`) |
+| LMUL-8 `vse64` stream, line-aligned base | 0.9 lines/cycle | 0.948 | `make test` (`perf_vse64_aligned`) |
 | LMUL-8 `vse64` stream, base 64m + 8 | 0.9 lines/cycle | 0.977 | `make test` (`perf_vse64_misaligned`) |
 | Kill with 64 reads outstanding to the next accepted op (unit-stride loads) | 6 cycles | 1 | `make test` (`perf_kill_64_reads`) |
 | Kill with 64 reads outstanding from one gather to the next accepted op | 6 cycles | 1 | `make test` (`perf_kill_64_reads_gather`) |
@@ -101,7 +101,7 @@ The synthesized netlist has no placement or wire parasitics, so these slacks are
 
 ## Known issues
 
-- The read watchdog, the write watchdog and SECDED on the reassembly and store buffers are not built. The tests `read_timeout` and `late_fault_after_timeout` fail for this reason and are listed in `dv/tests/known_issues.txt`, and `pm_g1_ordered_timeout_next_ar` needs the read watchdog as well. The corrected-error counters and the four-source error log are built in `ojv_regs`, but only the write tracker reports to them so far (without its entry number, so `elog_write_id` is listed in `dv/tests/known_issues.txt`), and the other sources and counts are tied to 0 at the top.
+- The read watchdog and SECDED on the reassembly buffer are not built. The tests `read_timeout` and `late_fault_after_timeout` fail for this reason and are listed in `dv/tests/known_issues.txt`, and `pm_g1_ordered_timeout_next_ar` needs the read watchdog as well. The corrected-error counters and the four-source error log are built in `ojv_regs`. The write tracker, the store assembly and the AGU report to the log and `ojv_st` counts the slot and image corrections, but wb's report and the reassembly-buffer count are tied to 0 at the top.
 - The formal proofs are bounded (depths 12 to 26 at VLEN 128, four read IDs and four tags) and cover only the read tracker and writeback.
 - Coverage counts Verilator's line and branch points; continuous assignments without `?:` (most of the decode in `ojv_disp`) carry no point, and expression and toggle coverage are not collected.
 - Spike is not served by this machine's package registries, so the Spike co-simulation of the requirements is not built; the nearest served ISS with RVV has not been set up either.
