@@ -132,98 +132,98 @@ The table below gives the result of every row with all eight units listed. It co
      - 
    * - M09
      - agu
-     - ``ojv_agu_walk.v:412``
+     - ``ojv_agu_walk.v:422``
      - control
      - ``unit:agu``
      - killed
      - testbench compare
    * - M10
      - agu
-     - ``ojv_agu_walk.v:348``
+     - ``ojv_agu_walk.v:357``
      - control
      - ``unit:agu``
      - killed
      - cycle watchdog
    * - M11
      - agu
-     - ``ojv_agu_walk.v:393``
+     - ``ojv_agu_walk.v:403``
      - data
      - ``unit:agu``
      - killed
      - testbench compare
    * - M12
      - agu
-     - ``ojv_agu_walk.v:377``
+     - ``ojv_agu_walk.v:387``
      - data
      - ``unit:agu``
      - equivalent
      - eqy, ``M12.eqy``
    * - M14
      - xlat
-     - ``ojv_xlat.v:801``
+     - ``ojv_xlat.v:808``
      - control
      - ``top:us_load 1``
      - killed
      - assertion ``a_chk_rsp_pending``
    * - M16
      - xlat
-     - ``ojv_xlat.v:630``
+     - ``ojv_xlat.v:637``
      - data
      - ``top:us_store 1``
      - killed
      - assertion ``a_valid_in_reset``
    * - M17
      - rtrk
-     - ``ojv_rtrk.v:214``
+     - ``ojv_rtrk.v:255``
      - control
      - ``unit:rtrk``
      - killed
      - cycle watchdog
    * - M18
      - rtrk
-     - ``ojv_rtrk.v:175``
+     - ``ojv_rtrk.v:212``
      - control
      - ``unit:rtrk``
      - killed
      - testbench compare
    * - M19
      - rtrk
-     - ``ojv_rtrk.v:279``
+     - ``ojv_rtrk.v:349``
      - data
      - ``unit:rtrk``
      - killed
      - testbench compare
    * - M20
      - rtrk
-     - ``ojv_rtrk.v:213``
+     - ``ojv_rtrk.v:254``
      - data
      - ``unit:rtrk``
      - killed
      - cycle watchdog
    * - M21
      - wb
-     - ``ojv_wb.v:657``
+     - ``ojv_wb.v:846``
      - control
      - ``top:random 1``
      - killed
      - assertion ``a_pend_ended``
    * - M22
      - wb
-     - ``ojv_wb.v:701``
+     - ``ojv_wb.v:890``
      - control
      - ``top:kill_meets_completion 1``
      - killed
      - testbench check (older load never completes)
    * - M23
      - wb
-     - ``ojv_wb.v:663``
+     - ``ojv_wb.v:852``
      - data
      - ``top:random 1``
      - killed
      - assertion ``a_queued_count``
    * - M24
      - wb
-     - ``ojv_wb.v:656``
+     - ``ojv_wb.v:845``
      - data
      - ``top:random 1``
      - killed
@@ -272,21 +272,21 @@ The table below gives the result of every row with all eight units listed. It co
      - assertion at ``ojv_regs_chk.sv:46``
    * - M31
      - wb
-     - ``ojv_wb.v:346``
+     - ``ojv_wb.v:512``
      - control
      - ``top:random 1``
      - waived
      - equivalent, reason in the table
    * - M33
      - xlat
-     - ``ojv_xlat.v:803``
+     - ``ojv_xlat.v:810``
      - control
      - ``top:fence 1``
      - killed
      - testbench cycle watchdog (the fence is never accepted)
    * - M34
      - agu
-     - ``ojv_agu_contig.v:457``
+     - ``ojv_agu_contig.v:458``
      - control
      - ``unit:agu``
      - killed
@@ -311,6 +311,8 @@ Rows that left the table
 The store-slot change and later the slot lookup of list lines moved the lines of ``M25``, ``M26`` and ``M27`` in ``rtl/ojv_st_cap.v``; they are now 501, 481 and 489. Their text is unchanged, so only the line numbers were updated.
 
 ``M13`` (``rtl/ojv_xlat.v``, reset value of ``line_tail_reg``) and ``M15`` (``rtl/ojv_xlat.v``, reset value of ``chk_live_reg``) left the table when the pending-translation logic of the line queue and the check queue moved into ``rtl/ojv_xlat_pend.v``, which both queues now instantiate. Neither register exists in ``ojv_xlat.v`` any more, so both lines are gone. The same change and the load page-check change before it moved the lines of ``M05`` to ``M12``, ``M14`` and ``M16`` with their text unchanged, so only their line numbers were updated. The new file has no row yet; ``draw.py --add`` can add rows for it.
+
+SECDED on the reassembly buffer and the read watchdog moved the lines of ``M17`` to ``M24`` and ``M31`` in ``rtl/ojv_rtrk.v`` and ``rtl/ojv_wb.v``, and carrying the element size of contiguous load lines to ``wb`` moved ``M09`` to ``M12``, ``M14``, ``M16``, ``M33`` and ``M34``. Only their line numbers were updated, and for ``M31`` the spacing of its old and new text, which the formatter realigned. ``M31`` stays equivalent for the same reason, with the line in stage 2 now loaded from the decode stage.
 
 Survivors
 ---------

@@ -27,6 +27,10 @@ module ojv_formal_sva #(
 
     input wire                        rid_free_valid,
     input wire [$clog2(NUM_RIDS)-1:0] rid_free_id,
+    input wire                        rb_valid,
+    input wire                        rb_ready,
+    input wire                        rb_timeout,
+    input wire [$clog2(NUM_RIDS)-1:0] rb_id,
 
     input wire                  m_vrfw_valid,
     input wire                  cpl_valid,
@@ -39,7 +43,7 @@ module ojv_formal_sva #(
     input wire [      `OJV_TAG_W-1:0] in0_tag,
     input wire                        in_pop,
     input wire [                 1:0] in_valid,
-    input wire                        s2_live,
+    input wire                        d_live,
     input wire                        carry_valid,
     input wire [      `OJV_TAG_W-1:0] carry_tag,
     input wire                        vrfw_valid,
@@ -88,19 +92,24 @@ module ojv_formal_sva #(
   logic [1:0] buf_gen;
   logic [TAG_W-1:0] buf_tag[2];
 
-  // Per-ID tag and dead bit
+  // Per-ID tag, dead bit, and counted bit: a timeout entry counts its line
+  // off, and the late beat that frees the ID later counts nothing
   logic [TAG_W-1:0] id_tag[NUM_RIDS];
   logic [NUM_RIDS-1:0] id_alloc;
   logic [NUM_RIDS-1:0] id_dead;
+  logic [NUM_RIDS-1:0] id_counted;
+  wire timeout_pop = rb_valid && rb_ready && rb_timeout;
+  wire free_counts = rid_free_valid && !id_dead[rid_free_id] && !id_counted[rid_free_id];
 
   wire buf_head_dead = buf_gen[0] != gen[buf_tag[0]];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      gen      <= '0;
-      ended    <= '0;
-      id_alloc <= '0;
-      id_dead  <= '0;
+      gen        <= '0;
+      ended      <= '0;
+      id_alloc   <= '0;
+      id_dead    <= '0;
+      id_counted <= '0;
       for (int t = 0; t < NTAGS; t++) begin
         lines[t]  <= '0;
         due[t]    <= '0;
@@ -131,16 +140,19 @@ module ojv_formal_sva #(
           id_tag[i]   <= in0_tag;
           id_dead[i]  <= buf_head_dead || (kill_valid && kill_mask[in0_tag]);
         end
+        if (timeout_pop && int'(rb_id) == i) id_counted[i] <= 1'b1;
         if (rid_free_valid && int'(rid_free_id) == i) begin
-          id_alloc[i] <= 1'b0;
-          id_dead[i]  <= 1'b0;
+          id_alloc[i]   <= 1'b0;
+          id_dead[i]    <= 1'b0;
+          id_counted[i] <= 1'b0;
         end
       end
 
       // Passes
       for (int t = 0; t < NTAGS; t++) begin
         lines[t] <= lines[t] + CNT_W'(ld_fire && int'(ld_tag) == t) -
-            CNT_W'(rid_free_valid && !id_dead[rid_free_id] && int'(id_tag[rid_free_id]) == t);
+            CNT_W'(free_counts && int'(id_tag[rid_free_id]) == t) -
+            CNT_W'(timeout_pop && !id_dead[rb_id] && int'(id_tag[rb_id]) == t);
         due[t] <= due[t] + CNT_W'(ld_fire && int'(ld_tag) == t) -
             CNT_W'(beat && !id_dead[r_idx] && int'(id_tag[r_idx]) == t);
         owed[t] <= owed[t] + (line_in && int'(s2_tag) == t ? bytes_in : '0) -
@@ -171,7 +183,7 @@ module ojv_formal_sva #(
 
   a_dead_line_dropped :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rid_free_valid && id_dead[rid_free_id] |=> !s2_live);
+      rid_free_valid && id_dead[rid_free_id] |=> !d_live);
 
   a_killed_carry_dropped :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -202,7 +214,7 @@ module ojv_formal_sva #(
 
   a_free_issued :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rid_free_valid && !id_dead[rid_free_id] |-> lines[id_tag[rid_free_id]] != '0);
+      free_counts |-> lines[id_tag[rid_free_id]] != '0);
 
   // Progress: completion within CPL_LIMIT cycles of pass end and last beat
   // while no fill arrives and the completion is taken at once
@@ -238,6 +250,10 @@ bind ojv_lsu ojv_formal_sva #(
     .wbe_end_tag   (wbe_end_tag),
     .rid_free_valid(rid_free_valid),
     .rid_free_id   (rid_free_id),
+    .rb_valid      (rb_valid),
+    .rb_ready      (rb_ready),
+    .rb_timeout    (rb_timeout),
+    .rb_id         (rb_id),
     .m_vrfw_valid  (m_vrfw_valid),
     .cpl_valid     (wcpl_valid),
     .cpl_ready     (wcpl_ready),
@@ -247,7 +263,7 @@ bind ojv_lsu ojv_formal_sva #(
     .in0_tag       (u_rtrk.in0_tag),
     .in_pop        (u_rtrk.in_pop),
     .in_valid      (u_rtrk.in_valid_reg),
-    .s2_live       (u_wb.s2_live_reg),
+    .d_live        (u_wb.d_live_reg),
     .carry_valid   (u_wb.carry_valid_reg),
     .carry_tag     (u_wb.carry_tag_reg),
     .vrfw_valid    (u_wb.vrfw_valid_reg),

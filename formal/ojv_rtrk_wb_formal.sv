@@ -6,7 +6,9 @@
 // watched line and the register of one watched fill, so the assertions can
 // follow them to the VRF port without looking inside the design. Fills carry
 // all ones and no restore runs. Define CHECK_LIFE, CHECK_KILL, CHECK_CPL,
-// CHECK_BYTES or CHECK_PROGRESS to select the assertions of one proof.
+// CHECK_BYTES or CHECK_PROGRESS to select the assertions of one proof. The
+// read watchdog limit is free in the life and kill proofs and 0 in the others,
+// whose shadows count a line off only at its beat.
 `include "ojv_defs.vh"
 
 module ojv_rtrk_wb_formal #(
@@ -122,6 +124,18 @@ module ojv_rtrk_wb_formal #(
   wire                    wb_idle;
   wire                    rb_rd_list;
   wire [  `OJV_PCS_W-1:0] rb_rd_pieces;
+  wire                    rb_timeout;
+  wire                    rb_free;
+  wire [       VLENB-1:0] rb_rd_check;
+  wire [             1:0] rb_rd_eew;
+  wire [      LINE_W-1:0] rb_rd_line;
+  wire [    NUM_RIDS-1:0] rid_killed;
+  wire                    wb_err_valid;
+  wire [  `OJV_LOG_W-1:0] wb_err_cause;
+  wire [      LINE_W-1:0] wb_err_line;
+  wire                    wb_err_id_valid;
+  wire [             5:0] wb_err_id;
+  wire [             3:0] ce_rb_count;
   wire                    rs_req_valid;
   wire [       TAG_W-1:0] rs_req_tag;
   wire [ `OJV_ELEM_W-1:0] rs_req_elem;
@@ -164,6 +178,7 @@ module ojv_rtrk_wb_formal #(
       .ld_elem       (ld_elem),
       .ld_reg        (ld_reg),
       .ld_rot        (ld_rot),
+      .ld_eew        (2'd0),
       .ld_list       (ld_list),
       .ld_ord        (ld_ord),
       .ld_pieces     (ld_pieces),
@@ -184,17 +199,23 @@ module ojv_rtrk_wb_formal #(
       .rb_ready      (rb_ready),
       .rb_id         (rb_id),
       .rb_resp       (rb_resp),
+      .rb_timeout    (rb_timeout),
+      .rb_free       (rb_free),
       .rb_rd_en      (rb_rd_en),
       .rb_rd_id      (rb_rd_id),
       .rb_rd_data    (rb_rd_data),
+      .rb_rd_check   (rb_rd_check),
       .rb_rd_tag     (rb_rd_tag),
       .rb_rd_bmask   (rb_rd_bmask),
       .rb_rd_elem    (rb_rd_elem),
       .rb_rd_reg     (rb_rd_reg),
       .rb_rd_rot     (rb_rd_rot),
+      .rb_rd_eew     (rb_rd_eew),
+      .rb_rd_line    (rb_rd_line),
       .rb_rd_list    (rb_rd_list),
       .rb_rd_pieces  (rb_rd_pieces),
       .rid_discard   (rid_discard),
+      .rid_killed    (rid_killed),
       .rid_free_valid(rid_free_valid),
       .rid_free_id   (rid_free_id),
       .rd_wdog_limit (rd_wdog_limit),
@@ -203,7 +224,8 @@ module ojv_rtrk_wb_formal #(
 
   ojv_wb #(
       .VLEN    (VLEN),
-      .NUM_RIDS(NUM_RIDS)
+      .NUM_RIDS(NUM_RIDS),
+      .PA_W    (PA_W)
   ) u_wb (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -213,17 +235,23 @@ module ojv_rtrk_wb_formal #(
       .rb_ready       (rb_ready),
       .rb_id          (rb_id),
       .rb_resp        (rb_resp),
+      .rb_timeout     (rb_timeout),
+      .rb_free        (rb_free),
       .rb_rd_en       (rb_rd_en),
       .rb_rd_id       (rb_rd_id),
       .rb_rd_data     (rb_rd_data),
+      .rb_rd_check    (rb_rd_check),
       .rb_rd_tag      (rb_rd_tag),
       .rb_rd_bmask    (rb_rd_bmask),
       .rb_rd_elem     (rb_rd_elem),
       .rb_rd_reg      (rb_rd_reg),
       .rb_rd_rot      (rb_rd_rot),
+      .rb_rd_eew      (rb_rd_eew),
+      .rb_rd_line     (rb_rd_line),
       .rb_rd_list     (rb_rd_list),
       .rb_rd_pieces   (rb_rd_pieces),
       .rid_discard    (rid_discard),
+      .rid_killed     (rid_killed),
       .rid_free_valid (rid_free_valid),
       .rid_free_id    (rid_free_id),
       .fl_valid       (fl_valid),
@@ -269,6 +297,12 @@ module ojv_rtrk_wb_formal #(
       .cpl_vstart     (cpl_vstart),
       .cpl_vl_valid   (cpl_vl_valid),
       .cpl_vl         (cpl_vl),
+      .wb_err_valid   (wb_err_valid),
+      .wb_err_cause   (wb_err_cause),
+      .wb_err_line    (wb_err_line),
+      .wb_err_id_valid(wb_err_id_valid),
+      .wb_err_id      (wb_err_id),
+      .ce_rb_count    (ce_rb_count),
       .idle           (wb_idle)
   );
 
@@ -322,6 +356,7 @@ module ojv_rtrk_wb_formal #(
   reg  [NUM_RIDS-1:0] id_got_reg;
   reg  [NUM_RIDS-1:0] id_dead_reg;
   reg  [NUM_RIDS-1:0] id_ord_reg;
+  reg  [NUM_RIDS-1:0] id_tentry_reg;
   reg  [     T_W-1:0] id_tag_reg                                               [0:NUM_RIDS-1];
   reg  [ TIMER_W-1:0] id_timer_reg                                             [0:NUM_RIDS-1];
   reg  [     RID_W:0] alloc_cnt_reg;
@@ -380,6 +415,7 @@ module ojv_rtrk_wb_formal #(
       id_got_reg     <= {NUM_RIDS{1'b0}};
       id_dead_reg    <= {NUM_RIDS{1'b0}};
       id_ord_reg     <= {NUM_RIDS{1'b0}};
+      id_tentry_reg  <= {NUM_RIDS{1'b0}};
       alloc_cnt_reg  <= {(RID_W + 1) {1'b0}};
       ar_hold_reg    <= 1'b0;
       wl_picked_reg  <= 1'b0;
@@ -431,10 +467,14 @@ module ojv_rtrk_wb_formal #(
           id_got_reg[i] <= 1'b1;
           id_ord_reg[i] <= 1'b0;
         end
+        if (rb_valid && rb_ready && rb_timeout && rb_id == i) begin
+          id_tentry_reg[i] <= 1'b1;
+        end
         if (rid_free_valid && rid_free_id == i) begin
-          id_alloc_reg[i] <= 1'b0;
-          id_got_reg[i]   <= 1'b0;
-          id_dead_reg[i]  <= 1'b0;
+          id_alloc_reg[i]  <= 1'b0;
+          id_got_reg[i]    <= 1'b0;
+          id_dead_reg[i]   <= 1'b0;
+          id_tentry_reg[i] <= 1'b0;
         end
       end
 
@@ -509,6 +549,11 @@ module ojv_rtrk_wb_formal #(
   integer k;
   always @* begin
     if (rst_n) begin
+`ifndef CHECK_LIFE
+`ifndef CHECK_KILL
+      assume (rd_wdog_limit == 16'd0);
+`endif
+`endif
       // Load lines: handshake, tags, pass order, one watched line
       if (ld_valid) begin
         assume (ld_line[GEN_BIT] == gen_reg[ld_t]);
@@ -609,6 +654,14 @@ module ojv_rtrk_wb_formal #(
       if (rid_free_valid) begin
         assert (id_alloc_reg[rid_free_id]);
         assert (id_got_reg[rid_free_id]);
+      end
+
+      // Timeout entries: one per AR at most, for an allocated ID, never after
+      // its ID has been freed
+      if (rb_valid && rb_timeout) begin
+        assert (id_alloc_reg[rb_id]);
+        assert (!id_tentry_reg[rb_id]);
+        assert (rid_discard[rb_id]);
       end
 `endif
 

@@ -73,6 +73,7 @@ module ojv_agu #(
     output wire [    `OJV_PREG_W-1:0] lq_reg,
     output wire [                3:0] lq_rel,
     output wire [ $clog2(VLEN/8)-1:0] lq_rot,
+    output wire [                1:0] lq_eew,
     output wire                       lq_list,
     output wire                       lq_ord,
     output wire [     `OJV_PCS_W-1:0] lq_pieces,
@@ -142,6 +143,7 @@ module ojv_agu #(
   wire [`OJV_PREG_W-1:0] c_lq_reg;
   wire [            3:0] c_lq_rel;
   wire [       LOGB-1:0] c_lq_rot;
+  wire [            1:0] c_lq_eew;
   wire                   c_fl_valid;
   wire                   c_fl_ready;
   wire [ `OJV_TAG_W-1:0] c_fl_tag;
@@ -340,6 +342,7 @@ module ojv_agu #(
       .lq_reg         (c_lq_reg),
       .lq_rel         (c_lq_rel),
       .lq_rot         (c_lq_rot),
+      .lq_eew         (c_lq_eew),
       .fl_valid       (c_fl_valid),
       .fl_ready       (c_fl_ready),
       .fl_tag         (c_fl_tag),
@@ -519,6 +522,7 @@ module ojv_agu #(
   assign lq_reg = c_lq_valid ? c_lq_reg : k_lq_reg;
   assign lq_rel = c_lq_valid ? c_lq_rel : 4'd0;
   assign lq_rot = c_lq_valid ? c_lq_rot : {LOGB{1'b0}};
+  assign lq_eew = c_lq_valid ? c_lq_eew : 2'd0;
   assign lq_list = ~c_lq_valid & k_lq_valid & k_lq_list;
   assign lq_ord = ~c_lq_valid & k_lq_valid & k_lq_ord;
   assign lq_pieces = c_lq_valid ? {`OJV_PCS_W{1'b0}} : k_lq_pieces;

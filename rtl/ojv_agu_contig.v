@@ -67,6 +67,7 @@ module ojv_agu_contig #(
     output wire [    `OJV_PREG_W-1:0] lq_reg,
     output wire [                3:0] lq_rel,
     output wire [ $clog2(VLEN/8)-1:0] lq_rot,
+    output wire [                1:0] lq_eew,
 
     // Fills
     output wire                   fl_valid,
@@ -654,6 +655,7 @@ module ojv_agu_contig #(
       .ready_fof        (s6_info_reg[OI_FOF]),
       .ready_vd         (s6_info_reg[OI_VD+:PREG_W]),
       .ready_rot        (s6_info_reg[OI_ROT+:LOGB]),
+      .ready_eew        (s6_info_reg[OI_EEW+:2]),
       .ready_line_lo    (s6_info_reg[OI_LINE_LO+:LINE_LO_W]),
       .ready_hi         (s6_info_reg[OI_HI+:HI_W]),
       .ready_hi1        (s6_info_reg[OI_HI1+:HI_W]),
@@ -685,6 +687,7 @@ module ojv_agu_contig #(
       .lq_reg           (lq_reg),
       .lq_rel           (lq_rel),
       .lq_rot           (lq_rot),
+      .lq_eew           (lq_eew),
       .pass_done_valid  (pass_done_valid),
       .pass_done_ent    (pass_done_ent),
       .fl_valid         (fl_valid),

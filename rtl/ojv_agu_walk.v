@@ -32,6 +32,7 @@ module ojv_agu_walk #(
     input  wire                                      ready_fof,
     input  wire [                   `OJV_PREG_W-1:0] ready_vd,
     input  wire [                $clog2(VLEN/8)-1:0] ready_rot,
+    input  wire [                               1:0] ready_eew,
     input  wire [`OJV_PAGE_OFF_W-$clog2(VLEN/8)-1:0] ready_line_lo,
     input  wire [     `OJV_VA_W-`OJV_PAGE_OFF_W-1:0] ready_hi,
     input  wire [     `OJV_VA_W-`OJV_PAGE_OFF_W-1:0] ready_hi1,
@@ -65,6 +66,7 @@ module ojv_agu_walk #(
     output wire [    `OJV_PREG_W-1:0] lq_reg,
     output wire [                3:0] lq_rel,
     output wire [ $clog2(VLEN/8)-1:0] lq_rot,
+    output wire [                1:0] lq_eew,
     output wire                       pass_done_valid,
     output wire [$clog2(NUM_OPS)-1:0] pass_done_ent,
 
@@ -117,6 +119,8 @@ module ojv_agu_walk #(
   reg     [      PREG_W-1:0] walk_vd_next;
   reg     [        LOGB-1:0] walk_rot_reg;
   reg     [        LOGB-1:0] walk_rot_next;
+  reg     [             1:0] walk_eew_reg;
+  reg     [             1:0] walk_eew_next;
   reg     [   LINE_LO_W-1:0] walk_line_lo_reg;
   reg     [   LINE_LO_W-1:0] walk_line_lo_next;
   reg     [        HI_W-1:0] walk_hi_reg;
@@ -177,6 +181,8 @@ module ojv_agu_walk #(
   reg     [             3:0] out_rel_next;
   reg     [        LOGB-1:0] out_rot_reg;
   reg     [        LOGB-1:0] out_rot_next;
+  reg     [             1:0] out_eew_reg;
+  reg     [             1:0] out_eew_next;
 
   // Fill item register
   reg                        fill_valid_reg;
@@ -289,6 +295,7 @@ module ojv_agu_walk #(
       walk_fof_next         = ready_fof;
       walk_vd_next          = ready_vd;
       walk_rot_next         = ready_rot;
+      walk_eew_next         = ready_eew;
       walk_line_lo_next     = ready_line_lo;
       walk_hi_next          = ready_hi;
       walk_hi1_next         = ready_hi1;
@@ -313,6 +320,7 @@ module ojv_agu_walk #(
       walk_fof_next         = walk_fof_reg;
       walk_vd_next          = walk_vd_reg;
       walk_rot_next         = walk_rot_reg;
+      walk_eew_next         = walk_eew_reg;
       walk_line_lo_next     = walk_line_lo_reg;
       walk_hi_next          = walk_hi_reg;
       walk_hi1_next         = walk_hi1_reg;
@@ -345,6 +353,7 @@ module ojv_agu_walk #(
     out_reg_next   = out_reg_reg;
     out_rel_next   = out_rel_reg;
     out_rot_next   = out_rot_reg;
+    out_eew_next   = out_eew_reg;
     if (emit_line || emit_end) begin
       out_valid_next = 1'b1;
       out_last_next  = walk_fin;
@@ -353,6 +362,7 @@ module ojv_agu_walk #(
       out_tag_next   = walk_tag_reg;
       out_fof_next   = walk_fof_reg;
       out_rot_next   = walk_rot_reg;
+      out_eew_next   = walk_eew_reg;
       if (emit_line) begin
         out_kind_next = walk_store_reg ? `OJV_ITEM_STORE : `OJV_ITEM_LOAD;
         out_va_next = {
@@ -428,6 +438,7 @@ module ojv_agu_walk #(
     walk_fof_reg         <= walk_fof_next;
     walk_vd_reg          <= walk_vd_next;
     walk_rot_reg         <= walk_rot_next;
+    walk_eew_reg         <= walk_eew_next;
     walk_line_lo_reg     <= walk_line_lo_next;
     walk_hi_reg          <= walk_hi_next;
     walk_hi1_reg         <= walk_hi1_next;
@@ -456,6 +467,7 @@ module ojv_agu_walk #(
     out_reg_reg          <= out_reg_next;
     out_rel_reg          <= out_rel_next;
     out_rot_reg          <= out_rot_next;
+    out_eew_reg          <= out_eew_next;
     fill_tag_reg         <= fill_tag_next;
     fill_reg_reg         <= fill_reg_next;
     fill_bmask_reg       <= fill_bmask_next;
@@ -482,6 +494,7 @@ module ojv_agu_walk #(
   assign lq_reg           = out_reg_reg;
   assign lq_rel           = out_rel_reg;
   assign lq_rot           = out_rot_reg;
+  assign lq_eew           = out_eew_reg;
   assign pass_done_valid  = out_valid_reg & lq_ready & out_last_reg & ~out_killed;
   assign pass_done_ent    = out_ent_reg;
 

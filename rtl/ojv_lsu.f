@@ -22,6 +22,7 @@ rtl/ojv_xlat_plist.v
 rtl/ojv_xlat.v
 rtl/ojv_rtrk.v
 rtl/ojv_wb_list.v
+rtl/ojv_wb_dbe.v
 rtl/ojv_wb_rest.v
 rtl/ojv_wb.v
 rtl/ojv_st_cap.v

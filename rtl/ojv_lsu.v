@@ -256,6 +256,7 @@ module ojv_lsu #(
   wire [    `OJV_PREG_W-1:0] lq_reg;
   wire [          REL_W-1:0] lq_rel;
   wire [          ROT_W-1:0] lq_rot;
+  wire [                1:0] lq_eew;
   wire                       lq_list;
   wire                       lq_ord;
   wire [     `OJV_PCS_W-1:0] lq_pieces;
@@ -299,6 +300,7 @@ module ojv_lsu #(
   wire [    `OJV_ELEM_W-1:0] ld_elem;
   wire [    `OJV_PREG_W-1:0] ld_reg;
   wire [          ROT_W-1:0] ld_rot;
+  wire [                1:0] ld_eew;
   wire                       ld_list;
   wire                       ld_ord;
   wire [     `OJV_PCS_W-1:0] ld_pieces;
@@ -331,17 +333,33 @@ module ojv_lsu #(
   wire                       rb_ready;
   wire [          RID_W-1:0] rb_id;
   wire [                1:0] rb_resp;
+  wire                       rb_timeout;
+  wire                       rb_free;
   wire                       rb_rd_en;
   wire [          RID_W-1:0] rb_rd_id;
   wire [           VLEN-1:0] rb_rd_data;
+  wire [          VLENB-1:0] rb_rd_check;
   wire [     `OJV_TAG_W-1:0] rb_rd_tag;
   wire [          VLENB-1:0] rb_rd_bmask;
   wire [    `OJV_ELEM_W-1:0] rb_rd_elem;
   wire [    `OJV_PREG_W-1:0] rb_rd_reg;
   wire [          ROT_W-1:0] rb_rd_rot;
+  wire [                1:0] rb_rd_eew;
+  wire [         LINE_W-1:0] rb_rd_line;
   wire                       rb_rd_list;
   wire [     `OJV_PCS_W-1:0] rb_rd_pieces;
   wire [       NUM_RIDS-1:0] rid_discard;
+  wire [       NUM_RIDS-1:0] rid_killed;
+
+  // wb error report and corrected-error count, for regs
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                       wb_err_valid;
+  wire [     `OJV_LOG_W-1:0] wb_err_cause;
+  wire [         LINE_W-1:0] wb_err_line;
+  wire                       wb_err_id_valid;
+  wire [                5:0] wb_err_id;
+  wire [                3:0] ce_rb_count;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                       rid_free_valid;
   wire [          RID_W-1:0] rid_free_id;
 
@@ -534,6 +552,7 @@ module ojv_lsu #(
       .lq_reg         (lq_reg),
       .lq_rel         (lq_rel),
       .lq_rot         (lq_rot),
+      .lq_eew         (lq_eew),
       .lq_list        (lq_list),
       .lq_ord         (lq_ord),
       .lq_pieces      (lq_pieces),
@@ -593,6 +612,7 @@ module ojv_lsu #(
       .lq_reg         (lq_reg),
       .lq_rel         (lq_rel),
       .lq_rot         (lq_rot),
+      .lq_eew         (lq_eew),
       .lq_list        (lq_list),
       .lq_ord         (lq_ord),
       .lq_pieces      (lq_pieces),
@@ -633,6 +653,7 @@ module ojv_lsu #(
       .ld_elem        (ld_elem),
       .ld_reg         (ld_reg),
       .ld_rot         (ld_rot),
+      .ld_eew         (ld_eew),
       .ld_list        (ld_list),
       .ld_ord         (ld_ord),
       .ld_pieces      (ld_pieces),
@@ -676,6 +697,7 @@ module ojv_lsu #(
       .ld_elem       (ld_elem),
       .ld_reg        (ld_reg),
       .ld_rot        (ld_rot),
+      .ld_eew        (ld_eew),
       .ld_list       (ld_list),
       .ld_ord        (ld_ord),
       .ld_pieces     (ld_pieces),
@@ -696,17 +718,23 @@ module ojv_lsu #(
       .rb_ready      (rb_ready),
       .rb_id         (rb_id),
       .rb_resp       (rb_resp),
+      .rb_timeout    (rb_timeout),
+      .rb_free       (rb_free),
       .rb_rd_en      (rb_rd_en),
       .rb_rd_id      (rb_rd_id),
       .rb_rd_data    (rb_rd_data),
+      .rb_rd_check   (rb_rd_check),
       .rb_rd_tag     (rb_rd_tag),
       .rb_rd_bmask   (rb_rd_bmask),
       .rb_rd_elem    (rb_rd_elem),
       .rb_rd_reg     (rb_rd_reg),
       .rb_rd_rot     (rb_rd_rot),
+      .rb_rd_eew     (rb_rd_eew),
+      .rb_rd_line    (rb_rd_line),
       .rb_rd_list    (rb_rd_list),
       .rb_rd_pieces  (rb_rd_pieces),
       .rid_discard   (rid_discard),
+      .rid_killed    (rid_killed),
       .rid_free_valid(rid_free_valid),
       .rid_free_id   (rid_free_id),
       .rd_wdog_limit (rd_wdog_limit),
@@ -715,7 +743,8 @@ module ojv_lsu #(
 
   ojv_wb #(
       .VLEN    (VLEN),
-      .NUM_RIDS(NUM_RIDS)
+      .NUM_RIDS(NUM_RIDS),
+      .PA_W    (PA_W)
   ) u_wb (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -725,17 +754,23 @@ module ojv_lsu #(
       .rb_ready       (rb_ready),
       .rb_id          (rb_id),
       .rb_resp        (rb_resp),
+      .rb_timeout     (rb_timeout),
+      .rb_free        (rb_free),
       .rb_rd_en       (rb_rd_en),
       .rb_rd_id       (rb_rd_id),
       .rb_rd_data     (rb_rd_data),
+      .rb_rd_check    (rb_rd_check),
       .rb_rd_tag      (rb_rd_tag),
       .rb_rd_bmask    (rb_rd_bmask),
       .rb_rd_elem     (rb_rd_elem),
       .rb_rd_reg      (rb_rd_reg),
       .rb_rd_rot      (rb_rd_rot),
+      .rb_rd_eew      (rb_rd_eew),
+      .rb_rd_line     (rb_rd_line),
       .rb_rd_list     (rb_rd_list),
       .rb_rd_pieces   (rb_rd_pieces),
       .rid_discard    (rid_discard),
+      .rid_killed     (rid_killed),
       .rid_free_valid (rid_free_valid),
       .rid_free_id    (rid_free_id),
       .fl_valid       (fl_valid),
@@ -781,6 +816,12 @@ module ojv_lsu #(
       .cpl_vstart     (wcpl_vstart),
       .cpl_vl_valid   (wcpl_vl_valid),
       .cpl_vl         (wcpl_vl),
+      .wb_err_valid   (wb_err_valid),
+      .wb_err_cause   (wb_err_cause),
+      .wb_err_line    (wb_err_line),
+      .wb_err_id_valid(wb_err_id_valid),
+      .wb_err_id      (wb_err_id),
+      .ce_rb_count    (ce_rb_count),
       .idle           (wb_idle)
   );
 

@@ -1,7 +1,8 @@
 // Load writeback: line placement, VRF write and per-tag completion
 //
-// We pop read IDs in arrival order, read the slot and descriptor, rotate the
-// line into register byte order and write it with byte enables. The part of a
+// We pop read IDs in arrival order, read the slot and descriptor, correct the
+// line with SECDED in a stage of its own, rotate it into register byte order
+// and write it with byte enables. The part of a
 // misaligned line that belongs to its own register waits in a carry register
 // so the next line of the same op can complete that register in one write.
 // Element-list lines are placed piece by piece instead (ojv_wb_list). Per-tag
@@ -12,7 +13,8 @@
 
 module ojv_wb #(
     parameter VLEN     = 512,
-    parameter NUM_RIDS = 64
+    parameter NUM_RIDS = 64,
+    parameter PA_W     = 48
 ) (
     input wire clk,
     input wire rst_n,
@@ -24,19 +26,25 @@ module ojv_wb #(
     output wire                        rb_ready,
     input  wire [$clog2(NUM_RIDS)-1:0] rb_id,
     input  wire [                 1:0] rb_resp,
+    input  wire                        rb_timeout,
+    input  wire                        rb_free,
 
-    output wire                        rb_rd_en,
-    output wire [$clog2(NUM_RIDS)-1:0] rb_rd_id,
-    input  wire [            VLEN-1:0] rb_rd_data,
-    input  wire [      `OJV_TAG_W-1:0] rb_rd_tag,
-    input  wire [          VLEN/8-1:0] rb_rd_bmask,
-    input  wire [     `OJV_ELEM_W-1:0] rb_rd_elem,
-    input  wire [     `OJV_PREG_W-1:0] rb_rd_reg,
-    input  wire [  $clog2(VLEN/8)-1:0] rb_rd_rot,
-    input  wire                        rb_rd_list,
-    input  wire [      `OJV_PCS_W-1:0] rb_rd_pieces,
+    output wire                           rb_rd_en,
+    output wire [   $clog2(NUM_RIDS)-1:0] rb_rd_id,
+    input  wire [               VLEN-1:0] rb_rd_data,
+    input  wire [             VLEN/8-1:0] rb_rd_check,
+    input  wire [         `OJV_TAG_W-1:0] rb_rd_tag,
+    input  wire [             VLEN/8-1:0] rb_rd_bmask,
+    input  wire [        `OJV_ELEM_W-1:0] rb_rd_elem,
+    input  wire [        `OJV_PREG_W-1:0] rb_rd_reg,
+    input  wire [     $clog2(VLEN/8)-1:0] rb_rd_rot,
+    input  wire [                    1:0] rb_rd_eew,
+    input  wire [PA_W-$clog2(VLEN/8)-1:0] rb_rd_line,
+    input  wire                           rb_rd_list,
+    input  wire [         `OJV_PCS_W-1:0] rb_rd_pieces,
 
     input  wire [        NUM_RIDS-1:0] rid_discard,
+    input  wire [        NUM_RIDS-1:0] rid_killed,
     output wire                        rid_free_valid,
     output wire [$clog2(NUM_RIDS)-1:0] rid_free_id,
 
@@ -89,6 +97,13 @@ module ojv_wb #(
     output wire                    cpl_vl_valid,
     output wire [ `OJV_ELEM_W-1:0] cpl_vl,
 
+    output wire                           wb_err_valid,
+    output wire [         `OJV_LOG_W-1:0] wb_err_cause,
+    output wire [PA_W-$clog2(VLEN/8)-1:0] wb_err_line,
+    output wire                           wb_err_id_valid,
+    output wire [                    5:0] wb_err_id,
+    output wire [                    3:0] ce_rb_count,
+
     output wire idle
 );
 
@@ -100,19 +115,56 @@ module ojv_wb #(
   localparam ELEM_W = `OJV_ELEM_W;
   localparam PREG_W = `OJV_PREG_W;
   localparam CAUSE_W = `OJV_CAUSE_W;
+  localparam LINE_W = PA_W - ROT_W;
+  localparam GRANS = VLEN / `OJV_GRAN_W;
   // Lines plus fills outstanding per tag; room for the 512-line passes to come
   localparam CNT_W = 10;
   localparam QCNT_W = $clog2(NTAGS + 1);
   localparam [NTAGS-1:0] ONE_HOT0 = 1;
 
-  // Line pipeline: S1 holds the popped ID while the RAMs answer, S2 the
-  // rotated line
+  // Line pipeline: S1 holds the popped ID while the RAMs answer, D the
+  // corrected line, S2 the rotated line
   reg                         s1_valid_reg;
   reg                         s1_valid_next;
   reg     [        RID_W-1:0] s1_id_reg;
   reg     [        RID_W-1:0] s1_id_next;
   reg                         s1_err_reg;
   reg                         s1_err_next;
+  reg                         s1_timeout_reg;
+  reg                         s1_timeout_next;
+  reg                         s1_free_reg;
+  reg                         s1_free_next;
+
+  reg                         d_valid_reg;
+  reg                         d_valid_next;
+  reg                         d_live_reg;
+  reg                         d_live_next;
+  reg                         d_err_reg;
+  reg                         d_err_next;
+  reg     [        RID_W-1:0] d_id_reg;
+  reg     [        RID_W-1:0] d_id_next;
+  reg     [        TAG_W-1:0] d_tag_reg;
+  reg     [        TAG_W-1:0] d_tag_next;
+  reg     [         VLEN-1:0] d_data_reg;
+  reg     [         VLEN-1:0] d_data_next;
+  reg     [        GRANS-1:0] d_bad_reg;
+  reg     [        GRANS-1:0] d_bad_next;
+  reg     [        VLENB-1:0] d_bmask_reg;
+  reg     [        VLENB-1:0] d_bmask_next;
+  reg     [       ELEM_W-1:0] d_elem_reg;
+  reg     [       ELEM_W-1:0] d_elem_next;
+  reg     [       PREG_W-1:0] d_reg_reg;
+  reg     [       PREG_W-1:0] d_reg_next;
+  reg     [        ROT_W-1:0] d_rot_reg;
+  reg     [        ROT_W-1:0] d_rot_next;
+  reg     [              1:0] d_eew_reg;
+  reg     [              1:0] d_eew_next;
+  reg     [       LINE_W-1:0] d_line_reg;
+  reg     [       LINE_W-1:0] d_line_next;
+  reg                         d_list_reg;
+  reg                         d_list_next;
+  reg     [   `OJV_PCS_W-1:0] d_pieces_reg;
+  reg     [   `OJV_PCS_W-1:0] d_pieces_next;
 
   reg                         s2_valid_reg;
   reg                         s2_valid_next;
@@ -120,6 +172,12 @@ module ojv_wb #(
   reg                         s2_live_next;
   reg                         s2_err_reg;
   reg                         s2_err_next;
+  reg                         s2_dbe_reg;
+  reg                         s2_dbe_next;
+  reg     [       ELEM_W-1:0] s2_err_elem_reg;
+  reg     [       ELEM_W-1:0] s2_err_elem_next;
+  reg     [      CAUSE_W-1:0] s2_err_cause_reg;
+  reg     [      CAUSE_W-1:0] s2_err_cause_next;
   reg                         s2_aligned_reg;
   reg                         s2_aligned_next;
   reg     [        TAG_W-1:0] s2_tag_reg;
@@ -128,8 +186,6 @@ module ojv_wb #(
   reg     [       PREG_W-1:0] s2_reg_next;
   reg     [       PREG_W-1:0] s2_lo_reg_reg;
   reg     [       PREG_W-1:0] s2_lo_reg_next;
-  reg     [       ELEM_W-1:0] s2_elem_reg;
-  reg     [       ELEM_W-1:0] s2_elem_next;
   reg     [         VLEN-1:0] s2_data_reg;
   reg     [         VLEN-1:0] s2_data_next;
   reg     [        VLENB-1:0] s2_hi_be_reg;
@@ -140,6 +196,16 @@ module ojv_wb #(
   reg                         s2_list_next;
   reg     [   `OJV_PCS_W-1:0] s2_pieces_reg;
   reg     [   `OJV_PCS_W-1:0] s2_pieces_next;
+
+  // Error report and corrected-granule count
+  reg                         rep_valid_reg;
+  reg                         rep_valid_next;
+  reg     [       LINE_W-1:0] rep_line_reg;
+  reg     [       LINE_W-1:0] rep_line_next;
+  reg     [        RID_W-1:0] rep_id_reg;
+  reg     [        RID_W-1:0] rep_id_next;
+  reg     [              3:0] ce_count_reg;
+  reg     [              3:0] ce_count_next;
 
   // Carry register
   reg                         carry_valid_reg;
@@ -227,6 +293,18 @@ module ojv_wb #(
   wire                        s1_open;
   wire                        s1_adv;
   wire                        s1_live;
+  wire                        s1_decode;
+  wire                        d_open;
+  wire                        d_adv;
+  wire                        d_killed;
+  wire                        d_live;
+  wire    [         VLEN-1:0] dec_data;
+  wire    [        GRANS-1:0] dec_corrected;
+  wire    [        GRANS-1:0] dec_bad;
+  wire                        dbe_hit;
+  wire    [       ELEM_W-1:0] dbe_elem;
+  wire    [        VLENB-1:0] keep_bmask;
+  wire    [   `OJV_PCS_W-1:0] keep_pieces;
   wire                        s2_open;
   wire    [       2*VLEN-1:0] rot_data;
   wire    [      2*VLENB-1:0] rot_bmask;
@@ -321,58 +399,168 @@ module ojv_wb #(
   assign rb_rd_id = rb_id;
 
   always @* begin
-    s1_valid_next = pop || (s1_valid_reg && !s1_adv);
-    s1_id_next    = s1_id_reg;
-    s1_err_next   = s1_err_reg;
+    s1_valid_next   = pop || (s1_valid_reg && !s1_adv);
+    s1_id_next      = s1_id_reg;
+    s1_err_next     = s1_err_reg;
+    s1_timeout_next = s1_timeout_reg;
+    s1_free_next    = s1_free_reg;
     if (pop) begin
-      s1_id_next  = rb_id;
-      s1_err_next = rb_resp[1];
+      s1_id_next      = rb_id;
+      s1_err_next     = rb_resp[1];
+      s1_timeout_next = rb_timeout;
+      s1_free_next    = rb_free;
     end
   end
 
-  // Rotate into register byte order; the ID goes back as the line moves on
-  assign s2_open = !s2_valid_reg || s2_adv;
-  assign s1_adv = s1_valid_reg && s2_open;
-  assign rid_free_valid = s1_adv;
+  // Decode; the ID goes back as the line moves on, except after a timeout
+  // entry, whose late beat still has to come. A timed-out ID is discarded, so
+  // its own entry only looks at the kill.
+  assign d_open = !d_valid_reg || d_adv;
+  assign s1_adv = s1_valid_reg && d_open;
+  assign rid_free_valid = s1_adv && s1_free_reg;
   assign rid_free_id = s1_id_reg;
-  assign s1_live = !rid_discard[s1_id_reg] && !(kill_valid && kill_mask[rb_rd_tag]);
+  assign s1_live = !(s1_timeout_reg ? rid_killed[s1_id_reg] : rid_discard[s1_id_reg]) &&
+      !(kill_valid && kill_mask[rb_rd_tag]);
 
-  assign rot_data = {rb_rd_data, rb_rd_data} >> {rb_rd_rot, 3'b000};
-  assign rot_bmask = {rb_rd_bmask, rb_rd_bmask} >> rb_rd_rot;
-  assign lo_sel = ~({VLENB{1'b1}} >> rb_rd_rot);
+  genvar gran;
+  generate
+    for (gran = 0; gran < GRANS; gran = gran + 1) begin : g_dec
+      ojv_secded_dec u_dec (
+          .data         (rb_rd_data[gran*`OJV_GRAN_W+:`OJV_GRAN_W]),
+          .check        (rb_rd_check[gran*`OJV_CHK_W+:`OJV_CHK_W]),
+          .data_out     (dec_data[gran*`OJV_GRAN_W+:`OJV_GRAN_W]),
+          .corrected    (dec_corrected[gran]),
+          .uncorrectable(dec_bad[gran])
+      );
+    end
+  endgenerate
+
+  // Only a decoded slot counts: an OKAY beat that is not discarded
+  assign s1_decode = s1_adv && s1_live && !s1_err_reg;
 
   always @* begin
-    s2_valid_next   = s1_adv || (s2_valid_reg && !s2_adv);
-    s2_live_next    = s2_live_reg && !s2_killed;
-    s2_err_next     = s2_err_reg;
-    s2_aligned_next = s2_aligned_reg;
-    s2_tag_next     = s2_tag_reg;
-    s2_reg_next     = s2_reg_reg;
-    s2_lo_reg_next  = s2_lo_reg_reg;
-    s2_elem_next    = s2_elem_reg;
-    s2_data_next    = s2_data_reg;
-    s2_hi_be_next   = s2_hi_be_reg;
-    s2_lo_be_next   = s2_lo_be_reg;
-    s2_list_next    = s2_list_reg;
-    s2_pieces_next  = s2_pieces_reg;
-    if (s1_adv) begin
-      s2_live_next    = s1_live;
-      s2_err_next     = s1_err_reg;
-      s2_aligned_next = (rb_rd_rot == {ROT_W{1'b0}});
-      s2_tag_next     = rb_rd_tag;
-      s2_reg_next     = rb_rd_reg;
-      s2_lo_reg_next  = rb_rd_reg - 1'b1;
-      s2_elem_next    = rb_rd_elem;
-      s2_data_next    = rb_rd_list ? rb_rd_data : rot_data[VLEN-1:0];
-      s2_hi_be_next   = rot_bmask[VLENB-1:0] & ~lo_sel;
-      s2_lo_be_next   = rot_bmask[VLENB-1:0] & lo_sel;
-      s2_list_next    = rb_rd_list;
-      s2_pieces_next  = rb_rd_pieces;
+    ce_count_next = 4'd0;
+    for (t = 0; t < GRANS; t = t + 1) begin
+      ce_count_next = ce_count_next + {3'b000, s1_decode && dec_corrected[t]};
     end
   end
 
+  always @* begin
+    d_valid_next  = s1_adv || (d_valid_reg && !d_adv);
+    d_live_next   = d_live_reg && !d_killed;
+    d_err_next    = d_err_reg;
+    d_id_next     = d_id_reg;
+    d_tag_next    = d_tag_reg;
+    d_data_next   = d_data_reg;
+    d_bad_next    = d_bad_reg;
+    d_bmask_next  = d_bmask_reg;
+    d_elem_next   = d_elem_reg;
+    d_reg_next    = d_reg_reg;
+    d_rot_next    = d_rot_reg;
+    d_eew_next    = d_eew_reg;
+    d_line_next   = d_line_reg;
+    d_list_next   = d_list_reg;
+    d_pieces_next = d_pieces_reg;
+    if (s1_adv) begin
+      d_live_next   = s1_live;
+      d_err_next    = s1_err_reg;
+      d_id_next     = s1_id_reg;
+      d_tag_next    = rb_rd_tag;
+      d_data_next   = dec_data;
+      d_bad_next    = s1_err_reg ? {GRANS{1'b0}} : dec_bad;
+      d_bmask_next  = rb_rd_bmask;
+      d_elem_next   = rb_rd_elem;
+      d_reg_next    = rb_rd_reg;
+      d_rot_next    = rb_rd_rot;
+      d_eew_next    = rb_rd_eew;
+      d_line_next   = rb_rd_line;
+      d_list_next   = rb_rd_list;
+      d_pieces_next = rb_rd_pieces;
+    end
+  end
+
+  // Bad bytes of an uncorrectable granule: the lowest active element that
+  // has one traps, and no byte at or above that element is written
+  ojv_wb_dbe #(
+      .VLEN(VLEN)
+  ) u_dbe (
+      .bad        (d_bad_reg),
+      .bmask      (d_bmask_reg),
+      .rot        (d_rot_reg),
+      .eew        (d_eew_reg),
+      .elem       (d_elem_reg),
+      .list       (d_list_reg),
+      .pieces     (d_pieces_reg),
+      .dbe        (dbe_hit),
+      .dbe_elem   (dbe_elem),
+      .keep_bmask (keep_bmask),
+      .keep_pieces(keep_pieces)
+  );
+
+  // Rotate into register byte order
+  assign s2_open = !s2_valid_reg || s2_adv;
+  assign d_adv = d_valid_reg && s2_open;
+  assign d_killed = kill_valid && kill_mask[d_tag_reg];
+  assign d_live = d_live_reg && !d_killed;
+
+  assign rot_data = {d_data_reg, d_data_reg} >> {d_rot_reg, 3'b000};
+  assign rot_bmask = {keep_bmask, keep_bmask} >> d_rot_reg;
+  assign lo_sel = ~({VLENB{1'b1}} >> d_rot_reg);
+
+  always @* begin
+    s2_valid_next     = d_adv || (s2_valid_reg && !s2_adv);
+    s2_live_next      = s2_live_reg && !s2_killed;
+    s2_err_next       = s2_err_reg;
+    s2_dbe_next       = s2_dbe_reg;
+    s2_err_elem_next  = s2_err_elem_reg;
+    s2_err_cause_next = s2_err_cause_reg;
+    s2_aligned_next   = s2_aligned_reg;
+    s2_tag_next       = s2_tag_reg;
+    s2_reg_next       = s2_reg_reg;
+    s2_lo_reg_next    = s2_lo_reg_reg;
+    s2_data_next      = s2_data_reg;
+    s2_hi_be_next     = s2_hi_be_reg;
+    s2_lo_be_next     = s2_lo_be_reg;
+    s2_list_next      = s2_list_reg;
+    s2_pieces_next    = s2_pieces_reg;
+    if (d_adv) begin
+      s2_live_next      = d_live;
+      s2_err_next       = d_err_reg;
+      s2_dbe_next       = dbe_hit;
+      s2_err_elem_next  = dbe_hit ? dbe_elem : d_elem_reg;
+      s2_err_cause_next = dbe_hit ? `OJV_CAUSE_HW_ERROR : `OJV_CAUSE_LOAD_ACCESS;
+      s2_aligned_next   = (d_rot_reg == {ROT_W{1'b0}});
+      s2_tag_next       = d_tag_reg;
+      s2_reg_next       = d_reg_reg;
+      s2_lo_reg_next    = d_reg_reg - 1'b1;
+      s2_data_next      = d_list_reg ? d_data_reg : rot_data[VLEN-1:0];
+      s2_hi_be_next     = rot_bmask[VLENB-1:0] & ~lo_sel;
+      s2_lo_be_next     = rot_bmask[VLENB-1:0] & lo_sel;
+      s2_list_next      = d_list_reg;
+      s2_pieces_next    = keep_pieces;
+    end
+  end
+
+  // Error report, once per live line with a used bad granule
+  always @* begin
+    rep_valid_next = d_adv && d_live && dbe_hit;
+    rep_line_next  = rep_line_reg;
+    rep_id_next    = rep_id_reg;
+    if (d_adv) begin
+      rep_line_next = d_line_reg;
+      rep_id_next   = d_id_reg;
+    end
+  end
+
+  assign wb_err_valid = rep_valid_reg;
+  assign wb_err_cause = `OJV_LOG_LOAD_DBE;
+  assign wb_err_line = rep_line_reg;
+  assign wb_err_id_valid = 1'b1;
+  assign wb_err_id = {{(6 - RID_W) {1'b0}}, rep_id_reg};
+  assign ce_rb_count = ce_count_reg;
+
   // List lines stay in S2 until their last piece is written
-  assign list_start = s1_adv && rb_rd_list;
+  assign list_start = d_adv && d_list_reg;
 
   ojv_wb_list #(
       .VLEN(VLEN)
@@ -484,7 +672,8 @@ module ojv_wb #(
       line_used  = list_last;
       chkw_event = list_last;
     end else if (s2_valid_reg && s2_aligned_reg) begin
-      w_valid    = 1'b1;
+      // A line cut short by a bad granule may have nothing left to write
+      w_valid    = hi_any;
       s2_adv     = 1'b1;
       line_used  = 1'b1;
       chkw_event = 1'b1;
@@ -576,12 +765,12 @@ module ojv_wb #(
   // Lowest error: a line error and an end error of one tag meet here first.
   // On equal elements the translation fault wins, so the cause does not
   // depend on when the beat comes back.
-  assign line_err_event = line_used && s2_err_reg;
+  assign line_err_event = line_used && (s2_err_reg || s2_dbe_reg);
   assign end_err_event = wbe_end_valid && wbe_end_err;
   assign same_err_tag = line_err_event && end_err_event && (s2_tag_reg == wbe_end_tag);
-  assign errw_from_end = same_err_tag && (wbe_end_elem <= s2_elem_reg);
-  assign errw_elem = errw_from_end ? wbe_end_elem : s2_elem_reg;
-  assign errw_cause = errw_from_end ? wbe_end_cause : `OJV_CAUSE_LOAD_ACCESS;
+  assign errw_from_end = same_err_tag && (wbe_end_elem <= s2_err_elem_reg);
+  assign errw_elem = errw_from_end ? wbe_end_elem : s2_err_elem_reg;
+  assign errw_cause = errw_from_end ? wbe_end_cause : s2_err_cause_reg;
   assign errw_stored = err_elem_reg[s2_tag_reg*ELEM_W+:ELEM_W];
   assign errw_take = !err_valid_reg[s2_tag_reg] || (errw_elem < errw_stored) ||
       (errw_from_end && (errw_elem == errw_stored));
@@ -799,7 +988,7 @@ module ojv_wb #(
 
   assign count_busy = |count_reg;
   assign idle = !count_busy && !(|ended_reg) && !(|err_valid_reg) && !(|pend_reg) &&
-      !qw_valid && !qe_valid && !out_valid_reg && !s1_valid_reg && !s2_valid_reg &&
+      !qw_valid && !qe_valid && !out_valid_reg && !s1_valid_reg && !d_valid_reg && !s2_valid_reg &&
       !carry_valid_reg && !vrfw_valid_reg && !chkw_valid_reg && !chke_valid_reg && rest_idle;
 
   // Queue levels are checked by the bound checker, RRESP bit 0 (EXOKAY) is no
@@ -831,6 +1020,14 @@ module ojv_wb #(
       s2_aligned_reg  <= 1'b0;
       s2_list_reg     <= 1'b0;
       s1_err_reg      <= 1'b0;
+      s1_timeout_reg  <= 1'b0;
+      s1_free_reg     <= 1'b0;
+      d_valid_reg     <= 1'b0;
+      d_live_reg      <= 1'b0;
+      d_err_reg       <= 1'b0;
+      s2_dbe_reg      <= 1'b0;
+      rep_valid_reg   <= 1'b0;
+      ce_count_reg    <= 4'd0;
     end else begin
       s1_valid_reg    <= s1_valid_next;
       s2_valid_reg    <= s2_valid_next;
@@ -851,14 +1048,37 @@ module ojv_wb #(
       s2_aligned_reg  <= s2_aligned_next;
       s2_list_reg     <= s2_list_next;
       s1_err_reg      <= s1_err_next;
+      s1_timeout_reg  <= s1_timeout_next;
+      s1_free_reg     <= s1_free_next;
+      d_valid_reg     <= d_valid_next;
+      d_live_reg      <= d_live_next;
+      d_err_reg       <= d_err_next;
+      s2_dbe_reg      <= s2_dbe_next;
+      rep_valid_reg   <= rep_valid_next;
+      ce_count_reg    <= ce_count_next;
     end
 
     // Payload, qualified by the valid and allocated bits
     s1_id_reg        <= s1_id_next;
+    d_id_reg         <= d_id_next;
+    d_tag_reg        <= d_tag_next;
+    d_data_reg       <= d_data_next;
+    d_bad_reg        <= d_bad_next;
+    d_bmask_reg      <= d_bmask_next;
+    d_elem_reg       <= d_elem_next;
+    d_reg_reg        <= d_reg_next;
+    d_rot_reg        <= d_rot_next;
+    d_eew_reg        <= d_eew_next;
+    d_line_reg       <= d_line_next;
+    d_list_reg       <= d_list_next;
+    d_pieces_reg     <= d_pieces_next;
+    s2_err_elem_reg  <= s2_err_elem_next;
+    s2_err_cause_reg <= s2_err_cause_next;
+    rep_line_reg     <= rep_line_next;
+    rep_id_reg       <= rep_id_next;
     s2_tag_reg       <= s2_tag_next;
     s2_reg_reg       <= s2_reg_next;
     s2_lo_reg_reg    <= s2_lo_reg_next;
-    s2_elem_reg      <= s2_elem_next;
     s2_data_reg      <= s2_data_next;
     s2_hi_be_reg     <= s2_hi_be_next;
     s2_lo_be_reg     <= s2_lo_be_next;

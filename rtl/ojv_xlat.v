@@ -48,6 +48,7 @@ module ojv_xlat #(
     input  wire [    `OJV_PREG_W-1:0] lq_reg,
     input  wire [                3:0] lq_rel,
     input  wire [ $clog2(VLEN/8)-1:0] lq_rot,
+    input  wire [                1:0] lq_eew,
     input  wire                       lq_list,
     input  wire                       lq_ord,
     input  wire [     `OJV_PCS_W-1:0] lq_pieces,
@@ -96,6 +97,7 @@ module ojv_xlat #(
     output wire [        `OJV_ELEM_W-1:0] ld_elem,
     output wire [        `OJV_PREG_W-1:0] ld_reg,
     output wire [     $clog2(VLEN/8)-1:0] ld_rot,
+    output wire [                    1:0] ld_eew,
     output wire                           ld_list,
     output wire                           ld_ord,
     output wire [         `OJV_PCS_W-1:0] ld_pieces,
@@ -176,6 +178,8 @@ module ojv_xlat #(
   reg     [       REL_W-1:0] in_line_rel_next;
   reg     [       ROT_W-1:0] in_line_rot_reg;
   reg     [       ROT_W-1:0] in_line_rot_next;
+  reg     [             1:0] in_line_eew_reg;
+  reg     [             1:0] in_line_eew_next;
   reg                        in_line_list_reg;
   reg                        in_line_list_next;
   reg                        in_line_ord_reg;
@@ -223,6 +227,7 @@ module ojv_xlat #(
   reg     [ `OJV_PREG_W-1:0] line_reg_mem        [0:LINE_DEPTH-1];
   reg     [       REL_W-1:0] line_rel_mem        [0:LINE_DEPTH-1];
   reg     [       ROT_W-1:0] line_rot_mem        [0:LINE_DEPTH-1];
+  reg     [             1:0] line_eew_mem        [0:LINE_DEPTH-1];
   reg                        line_list_mem       [0:LINE_DEPTH-1];
   reg                        line_ord_mem        [0:LINE_DEPTH-1];
   reg     [  `OJV_PCS_W-1:0] line_pieces_mem     [0:LINE_DEPTH-1];
@@ -496,6 +501,7 @@ module ojv_xlat #(
     in_line_reg_next = in_line_reg_reg;
     in_line_rel_next = in_line_rel_reg;
     in_line_rot_next = in_line_rot_reg;
+    in_line_eew_next = in_line_eew_reg;
     in_line_list_next = in_line_list_reg;
     in_line_ord_next = in_line_ord_reg;
     in_line_pieces_next = in_line_pieces_reg;
@@ -517,6 +523,7 @@ module ojv_xlat #(
       in_line_reg_next = lq_reg;
       in_line_rel_next = lq_rel;
       in_line_rot_next = lq_rot;
+      in_line_eew_next = lq_eew;
       in_line_list_next = lq_list;
       in_line_ord_next = lq_ord;
       in_line_pieces_next = lq_pieces;
@@ -828,6 +835,7 @@ module ojv_xlat #(
     in_line_reg_reg    <= in_line_reg_next;
     in_line_rel_reg    <= in_line_rel_next;
     in_line_rot_reg    <= in_line_rot_next;
+    in_line_eew_reg    <= in_line_eew_next;
     in_line_list_reg   <= in_line_list_next;
     in_line_ord_reg    <= in_line_ord_next;
     in_line_pieces_reg <= in_line_pieces_next;
@@ -860,6 +868,7 @@ module ojv_xlat #(
       line_reg_mem[line_tail] <= in_line_reg_reg;
       line_rel_mem[line_tail] <= in_line_rel_reg;
       line_rot_mem[line_tail] <= in_line_rot_reg;
+      line_eew_mem[line_tail] <= in_line_eew_reg;
       line_list_mem[line_tail] <= in_line_list_reg;
       line_ord_mem[line_tail] <= in_line_ord_reg;
       line_pieces_mem[line_tail] <= in_line_pieces_reg;
@@ -880,6 +889,7 @@ module ojv_xlat #(
   assign ld_elem = line_elem_mem[line_head];
   assign ld_reg = line_reg_mem[line_head];
   assign ld_rot = line_rot_mem[line_head];
+  assign ld_eew = line_eew_mem[line_head];
   assign ld_list = line_list_mem[line_head];
   assign ld_ord = line_ord_mem[line_head];
   assign ld_pieces = line_pieces_mem[line_head];

@@ -41,8 +41,12 @@ module ojv_rtrk_chk #(
     input wire                        rb_ready,
     input wire [$clog2(NUM_RIDS)-1:0] rb_id,
     input wire [                 1:0] rb_resp,
+    input wire                        rb_timeout,
+    input wire                        rb_free,
 
     input wire [        NUM_RIDS-1:0] rid_discard,
+    input wire [        NUM_RIDS-1:0] rid_killed,
+    input wire [                15:0] rd_wdog_limit,
     input wire                        rid_free_valid,
     input wire [$clog2(NUM_RIDS)-1:0] rid_free_id,
     input wire                        idle,
@@ -54,10 +58,15 @@ module ojv_rtrk_chk #(
     input wire [        NUM_RIDS-1:0] alloc_reg,
     input wire [  $clog2(NUM_RIDS):0] fresh_reg,
     input wire [  $clog2(NUM_RIDS):0] free_count,
-    input wire [  $clog2(NUM_RIDS):0] rbq_count,
+    input wire [$clog2(NUM_RIDS)+1:0] rbq_count,
     input wire                        beat_ok,
     input wire                        free_pop,
-    input wire                        in0_ord
+    input wire                        in0_ord,
+    input wire [        NUM_RIDS-1:0] timeout_hit,
+    input wire                        rbq_push,
+    input wire                        rbq_in_ready,
+    input wire [$clog2(NUM_RIDS)+3:0] rbq_in,
+    input wire [        NUM_RIDS-1:0] tq_pend_reg
 );
 
   localparam RID_W = $clog2(NUM_RIDS);
@@ -66,22 +75,47 @@ module ojv_rtrk_chk #(
 
   // Shadow state: tag per ID, AR sent and beat not back, beat back and ID
   // not yet freed
-  logic [   TAG_W-1:0] shadow_tag                               [NUM_RIDS];
-  logic [NUM_RIDS-1:0] out_bits;
-  logic [NUM_RIDS-1:0] got_bits;
-  logic [NUM_RIDS-1:0] ord_bits;
+  logic   [   TAG_W-1:0] shadow_tag                               [NUM_RIDS];
+  logic   [NUM_RIDS-1:0] out_bits;
+  logic   [NUM_RIDS-1:0] got_bits;
+  logic   [NUM_RIDS-1:0] ord_bits;
 
-  wire                 ar_fire = m_axi_arvalid && m_axi_arready;
-  wire                 beat = m_axi_rvalid && m_axi_rready;
-  wire  [   RID_W-1:0] ar_idx = m_axi_arid[RID_W-1:0];
-  wire  [   RID_W-1:0] r_idx = m_axi_rid[RID_W-1:0];
+  // Watchdog shadow: timed out since the AR, timeout entry not yet popped by
+  // wb, cycle and limit of the AR handshake
+  logic   [NUM_RIDS-1:0] timed_bits;
+  logic   [NUM_RIDS-1:0] tentry_bits;
+  longint                cycle;
+  longint                ar_at                                    [NUM_RIDS];
+  logic   [        15:0] ar_limit                                 [NUM_RIDS];
+
+  wire                   ar_fire = m_axi_arvalid && m_axi_arready;
+  wire                   beat = m_axi_rvalid && m_axi_rready;
+  wire    [   RID_W-1:0] ar_idx = m_axi_arid[RID_W-1:0];
+  wire    [   RID_W-1:0] r_idx = m_axi_rid[RID_W-1:0];
+
+  wire                   rbq_in_timeout = rbq_in[1];
+  wire                   rbq_in_free = rbq_in[0];
+  wire    [   RID_W-1:0] rbq_in_id = rbq_in[RID_W+3:4];
+  wire                   rb_pop = rb_valid && rb_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      out_bits <= '0;
-      got_bits <= '0;
-      ord_bits <= '0;
+      out_bits    <= '0;
+      got_bits    <= '0;
+      ord_bits    <= '0;
+      timed_bits  <= '0;
+      tentry_bits <= '0;
+      cycle       <= 0;
     end else begin
+      cycle <= cycle + 1;
+      if (ar_fire) begin
+        ar_at[ar_idx]    <= cycle;
+        ar_limit[ar_idx] <= rd_wdog_limit;
+      end
+      timed_bits <= timed_bits | timeout_hit;
+      if (rbq_push && rbq_in_timeout) tentry_bits[rbq_in_id] <= 1'b1;
+      if (rb_pop && rb_timeout) tentry_bits[rb_id] <= 1'b0;
+      if (rid_free_valid) timed_bits[rid_free_id] <= 1'b0;
       if (alloc_go) shadow_tag[alloc_id] <= in0_tag;
       if (alloc_go) ord_bits[alloc_id] <= in0_ord;
       if (beat && out_bits[r_idx]) ord_bits[r_idx] <= 1'b0;
@@ -114,7 +148,7 @@ module ojv_rtrk_chk #(
   a_rb_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       rb_valid && !rb_ready |=> rb_valid && $stable(
-      {rb_id, rb_resp}
+      {rb_id, rb_resp, rb_timeout, rb_free}
   ));
 
   // AR format
@@ -180,7 +214,39 @@ module ojv_rtrk_chk #(
 
   // FIFOs
   a_rbq_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_ok |-> rbq_count < NUM_RIDS);
+  assert property (@(posedge clk) disable iff (!rst_n) rbq_push |-> rbq_in_ready);
+
+  // Watchdog: at most one timeout per AR, never for a read whose beat is
+  // back or in this cycle, and within the limit's bound when the limit did
+  // not change
+  a_timeout_once :
+  assert property (@(posedge clk) disable iff (!rst_n) (timeout_hit & timed_bits) == '0);
+
+  a_timeout_out :
+  assert property (@(posedge clk) disable iff (!rst_n) (timeout_hit & ~out_bits) == '0);
+
+  a_timeout_not_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) beat |-> !timeout_hit[r_idx]);
+
+  // A timed-out ID is freed only by its late beat, after wb has taken its
+  // timeout entry, and never twice
+  a_timed_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rid_free_valid |-> !tentry_bits[rid_free_id] && !tq_pend_reg[rid_free_id] &&
+      !(rb_pop && rb_timeout && !rb_free && rb_id == rid_free_id));
+
+  a_timed_discarded :
+  assert property (@(posedge clk) disable iff (!rst_n) (timed_bits & alloc_reg & ~rid_discard) == '0);
+
+  a_killed_discarded :
+  assert property (@(posedge clk) disable iff (!rst_n) (rid_killed & ~rid_discard) == '0);
+
+  a_timeout_entry_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rbq_push && rbq_in_timeout |-> !tentry_bits[rbq_in_id] && timed_bits[rbq_in_id]);
+
+  a_tq_pend_timed :
+  assert property (@(posedge clk) disable iff (!rst_n) (tq_pend_reg & ~timed_bits) == '0);
 
   a_free_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) free_pop |-> free_count != 0);
@@ -197,6 +263,12 @@ module ojv_rtrk_chk #(
           alloc_reg[g] && kill_valid && kill_mask[shadow_tag[g]] &&
           !(rid_free_valid && rid_free_id == g) |=> rid_discard[g]);
 
+      a_timeout_bound :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          timeout_hit[g] && rd_wdog_limit == ar_limit[g] |->
+          cycle - ar_at[g] >= longint'(ar_limit[g]) &&
+          cycle - ar_at[g] <= longint'(ar_limit[g]) + longint'(ar_limit[g][15:2]) + 8);
+
       a_discard_holds :
       assert property (@(posedge clk) disable iff (!rst_n)
           rid_discard[g] && !(rid_free_valid && rid_free_id == g) |=> rid_discard[g]);
@@ -205,7 +277,7 @@ module ojv_rtrk_chk #(
 
   a_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      idle |-> alloc_reg == '0 && !m_axi_arvalid && !rb_valid);
+      idle |-> alloc_reg == '0 && !m_axi_arvalid && !rb_valid && tq_pend_reg == '0);
 
 endmodule
 
@@ -245,7 +317,11 @@ bind ojv_rtrk ojv_rtrk_chk #(
     .rb_ready      (rb_ready),
     .rb_id         (rb_id),
     .rb_resp       (rb_resp),
+    .rb_timeout    (rb_timeout),
+    .rb_free       (rb_free),
     .rid_discard   (rid_discard),
+    .rid_killed    (rid_killed),
+    .rd_wdog_limit (rd_wdog_limit),
     .rid_free_valid(rid_free_valid),
     .rid_free_id   (rid_free_id),
     .idle          (idle),
@@ -258,5 +334,10 @@ bind ojv_rtrk ojv_rtrk_chk #(
     .rbq_count     (rbq_count),
     .beat_ok       (beat_ok),
     .free_pop      (free_pop),
-    .in0_ord       (in0_ord)
+    .in0_ord       (in0_ord),
+    .timeout_hit   (timeout_hit),
+    .rbq_push      (rbq_push),
+    .rbq_in_ready  (rbq_in_ready),
+    .rbq_in        (rbq_in),
+    .tq_pend_reg   (tq_pend_reg)
 );

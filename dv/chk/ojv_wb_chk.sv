@@ -15,6 +15,8 @@ module ojv_wb_chk #(
     input wire                        rb_ready,
     input wire [$clog2(NUM_RIDS)-1:0] rb_id,
     input wire [                 1:0] rb_resp,
+    input wire                        rb_timeout,
+    input wire                        rb_free,
     input wire                        rb_rd_en,
     input wire [$clog2(NUM_RIDS)-1:0] rb_rd_id,
     input wire                        rid_free_valid,
@@ -91,7 +93,10 @@ module ojv_wb_chk #(
     input wire                               fill_go,
     input wire                               restore_match,
     input wire                               s2_adv,
-    input wire                               list_last
+    input wire                               list_last,
+    input wire                               s1_free_reg,
+    input wire                               wb_err_valid,
+    input wire [                        3:0] ce_rb_count
 );
 
   localparam NTAGS = `OJV_NUM_TAGS;
@@ -153,7 +158,7 @@ module ojv_wb_chk #(
   a_rb_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       rb_valid && !rb_ready |=> rb_valid && $stable(
-      {rb_id, rb_resp}
+      {rb_id, rb_resp, rb_timeout, rb_free}
   ));
 
   a_fl_stable :
@@ -197,7 +202,18 @@ module ojv_wb_chk #(
   // IDs go back in pop order, one per popped line
   a_free_popped :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rid_free_valid |-> s1_valid_reg && rid_free_id == s1_id_reg);
+      rid_free_valid |-> s1_valid_reg && s1_free_reg && rid_free_id == s1_id_reg);
+
+  // A timeout entry is an error and never returns its ID on its own
+  a_timeout_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) rb_valid && rb_timeout |-> rb_resp[1]);
+
+  a_beat_frees :
+  assert property (@(posedge clk) disable iff (!rst_n) rb_valid && !rb_timeout |-> rb_free);
+
+  // SECDED reports
+  a_ce_range :
+  assert property (@(posedge clk) disable iff (!rst_n) ce_rb_count <= 4'(VLEN / 64));
 
   // Completions
   a_cpl_not_killed :
@@ -315,6 +331,8 @@ bind ojv_wb ojv_wb_chk #(
     .rb_ready       (rb_ready),
     .rb_id          (rb_id),
     .rb_resp        (rb_resp),
+    .rb_timeout     (rb_timeout),
+    .rb_free        (rb_free),
     .rb_rd_en       (rb_rd_en),
     .rb_rd_id       (rb_rd_id),
     .rid_free_valid (rid_free_valid),
@@ -383,5 +401,8 @@ bind ojv_wb ojv_wb_chk #(
     .fill_go        (fill_go),
     .restore_match  (restore_match),
     .s2_adv         (s2_adv),
-    .list_last      (list_last)
+    .list_last      (list_last),
+    .s1_free_reg    (s1_free_reg),
+    .wb_err_valid   (wb_err_valid),
+    .ce_rb_count    (ce_rb_count)
 );

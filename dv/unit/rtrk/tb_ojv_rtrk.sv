@@ -1,5 +1,6 @@
 // Unit testbench for ojv_rtrk: read-ID lifecycle under random traffic and
-// kills, ordered reads, and list lines through rtrk and wb together
+// kills, ordered reads, the read watchdog, and list lines through rtrk and wb
+// together
 // Run: dv/unit/run_unit.sh rtrk
 `include "ojv_defs.vh"
 
@@ -31,6 +32,7 @@ module tb_ojv_rtrk;
   logic [`OJV_ELEM_W-1:0] ld_elem;
   logic [`OJV_PREG_W-1:0] ld_reg;
   logic [      OFF_W-1:0] ld_rot;
+  logic [            1:0] ld_eew;
   logic                   ld_list;
   logic                   ld_ord;
   logic [ `OJV_PCS_W-1:0] ld_pieces;
@@ -53,19 +55,26 @@ module tb_ojv_rtrk;
   logic                   rb_ready;
   wire  [      RID_W-1:0] rb_id;
   wire  [            1:0] rb_resp;
+  wire                    rb_timeout;
+  wire                    rb_free;
   wire                    rb_rd_en;
   wire  [      RID_W-1:0] rb_rd_id;
   wire  [       VLEN-1:0] rb_rd_data;
+  wire  [      VLENB-1:0] rb_rd_check;
   wire  [      TAG_W-1:0] rb_rd_tag;
   wire  [      VLENB-1:0] rb_rd_bmask;
   wire  [`OJV_ELEM_W-1:0] rb_rd_elem;
   wire  [`OJV_PREG_W-1:0] rb_rd_reg;
   wire  [      OFF_W-1:0] rb_rd_rot;
+  wire  [            1:0] rb_rd_eew;
+  wire  [     LINE_W-1:0] rb_rd_line;
   wire                    rb_rd_list;
   wire  [ `OJV_PCS_W-1:0] rb_rd_pieces;
   wire  [   NUM_RIDS-1:0] rid_discard;
+  wire  [   NUM_RIDS-1:0] rid_killed;
   logic                   rid_free_valid;
   logic [      RID_W-1:0] rid_free_id;
+  logic [           15:0] rd_wdog_limit = 16'h1000;
   wire                    idle;
 
   always #1 clk = ~clk;
@@ -88,6 +97,7 @@ module tb_ojv_rtrk;
       .ld_elem       (ld_elem),
       .ld_reg        (ld_reg),
       .ld_rot        (ld_rot),
+      .ld_eew        (ld_eew),
       .ld_list       (ld_list),
       .ld_ord        (ld_ord),
       .ld_pieces     (ld_pieces),
@@ -108,20 +118,26 @@ module tb_ojv_rtrk;
       .rb_ready      (rb_ready),
       .rb_id         (rb_id),
       .rb_resp       (rb_resp),
+      .rb_timeout    (rb_timeout),
+      .rb_free       (rb_free),
       .rb_rd_en      (rb_rd_en),
       .rb_rd_id      (rb_rd_id),
       .rb_rd_data    (rb_rd_data),
+      .rb_rd_check   (rb_rd_check),
       .rb_rd_tag     (rb_rd_tag),
       .rb_rd_bmask   (rb_rd_bmask),
       .rb_rd_elem    (rb_rd_elem),
       .rb_rd_reg     (rb_rd_reg),
       .rb_rd_rot     (rb_rd_rot),
+      .rb_rd_eew     (rb_rd_eew),
+      .rb_rd_line    (rb_rd_line),
       .rb_rd_list    (rb_rd_list),
       .rb_rd_pieces  (rb_rd_pieces),
       .rid_discard   (rid_discard),
+      .rid_killed    (rid_killed),
       .rid_free_valid(rid_free_valid),
       .rid_free_id   (rid_free_id),
-      .rd_wdog_limit (16'h1000),
+      .rd_wdog_limit (rd_wdog_limit),
       .idle          (idle)
   );
 
@@ -155,6 +171,7 @@ module tb_ojv_rtrk;
   bit                 hold_ar = 0;
   bit                 hold_r = 0;
   bit                 release_one = 0;
+  bit                 dbe_busy = 0;
   bit                 kill_req = 0;
   logic   [NTAGS-1:0] kill_req_mask = '0;
   logic   [TAG_W-1:0] tag_base = 0;
@@ -169,41 +186,51 @@ module tb_ojv_rtrk;
     logic [`OJV_ELEM_W-1:0] elem;
     logic [`OJV_PREG_W-1:0] rg;
     logic [OFF_W-1:0]       rot;
+    logic [1:0]             eew;
     bit                     list;
     bit                     ord;
     logic [`OJV_PCS_W-1:0]  pieces;
     bit                     killed;
   } item_t;
 
-  item_t              sent_q             [       $];
-  item_t              dir_q              [       $];
-  item_t              m_item             [NUM_RIDS];
-  bit                 m_alloc            [NUM_RIDS];
-  bit                 m_disc             [NUM_RIDS];
-  bit                 m_beat             [NUM_RIDS];
-  bit                 m_popped           [NUM_RIDS];
-  bit                 m_ord              [NUM_RIDS];
-  int                 m_alloc_n          [NUM_RIDS];
-  int                 m_free_n           [NUM_RIDS];
-  int                 ord_ars = 0;
-  logic  [  VLEN-1:0] m_data             [NUM_RIDS];
-  logic  [LINE_W-1:0] next_line = 1;
-  int                 ar_count = 0;
-  int                 beat_count = 0;
-  int                 free_count_tb = 0;
-  int                 discard_seen = 0;
-  int                 dir_count = 0;
-  int                 kill_beat_hits = 0;
+  item_t               sent_q             [       $];
+  item_t               dir_q              [       $];
+  item_t               m_item             [NUM_RIDS];
+  bit                  m_alloc            [NUM_RIDS];
+  bit                  m_disc             [NUM_RIDS];
+  bit                  m_beat             [NUM_RIDS];
+  bit                  m_popped           [NUM_RIDS];
+  bit                  m_ord              [NUM_RIDS];
+  bit                  m_out              [NUM_RIDS];
+  bit                  m_timed            [NUM_RIDS];
+  bit                  m_tpop             [NUM_RIDS];
+  longint              m_ar_at            [NUM_RIDS];
+  logic   [      15:0] m_limit            [NUM_RIDS];
+  int                  timeouts = 0;
+  int                  merged = 0;
+  int                  late_frees = 0;
+  int                  m_alloc_n          [NUM_RIDS];
+  int                  m_free_n           [NUM_RIDS];
+  int                  ord_ars = 0;
+  logic   [  VLEN-1:0] m_data             [NUM_RIDS];
+  logic   [LINE_W-1:0] next_line = 1;
+  int                  ar_count = 0;
+  int                  beat_count = 0;
+  int                  free_count_tb = 0;
+  int                  discard_seen = 0;
+  int                  dir_count = 0;
+  int                  kill_beat_hits = 0;
 
   // Slave
   typedef struct {
     int     id;
     longint due;
   } pend_t;
-  pend_t             ar_pend        [$];
+  pend_t             ar_pend          [$];
 
   // Consumer
   bit                rd_pending = 0;
+  bit                rd_timeout_q = 0;
   logic  [RID_W-1:0] rd_id_q;
   typedef struct {
     int     id;
@@ -231,6 +258,7 @@ module tb_ojv_rtrk;
     it.elem = `OJV_ELEM_W'($urandom);
     it.rg   = `OJV_PREG_W'($urandom);
     it.rot  = OFF_W'($urandom);
+    it.eew  = 2'($urandom);
     it.list = 1'($urandom);
     it.ord  = ($urandom_range(0, 99) < p_ord);
     for (int k = 0; k < `OJV_PIECES; k++) it.pieces[`OJV_PC_W*k+:`OJV_PC_W] = `OJV_PC_W'($urandom);
@@ -246,6 +274,7 @@ module tb_ojv_rtrk;
     ld_elem <= it.elem;
     ld_reg <= it.rg;
     ld_rot <= it.rot;
+    ld_eew <= it.eew;
     ld_list <= it.list;
     ld_ord <= it.ord;
     ld_pieces <= it.pieces;
@@ -253,6 +282,22 @@ module tb_ojv_rtrk;
 
   assign rb_rd_en = rb_valid && rb_ready;
   assign rb_rd_id = rb_id;
+
+  // Slot read-back: every granule decodes clean
+  logic [VLEN/64-1:0] rd_corrected;
+  logic [VLEN/64-1:0] rd_uncorrectable;
+  wire                rd_dec_clean = (rd_corrected == '0) && (rd_uncorrectable == '0);
+
+  for (genvar gran = 0; gran < VLEN / 64; gran++) begin : g_dec
+    logic [63:0] unused_data;
+    ojv_secded_dec u_dec (
+        .data         (rb_rd_data[64*gran+:64]),
+        .check        (rb_rd_check[8*gran+:8]),
+        .data_out     (unused_data),
+        .corrected    (rd_corrected[gran]),
+        .uncorrectable(rd_uncorrectable[gran])
+    );
+  end
 
   // Stimulus and model, all on the rising edge from pre-edge values
   always @(posedge clk) begin
@@ -264,6 +309,9 @@ module tb_ojv_rtrk;
       if (rid_free_valid) begin
         check(m_alloc[rid_free_id] && m_beat[rid_free_id] && m_popped[rid_free_id], $sformatf(
               "free of ID %0d that was not read", rid_free_id));
+        check(!m_timed[rid_free_id] || m_tpop[rid_free_id], $sformatf(
+              "timed-out ID %0d freed before its timeout entry", rid_free_id));
+        if (m_timed[rid_free_id]) late_frees++;
         check(rid_discard[rid_free_id] == m_disc[rid_free_id], $sformatf(
               "discard of ID %0d is %0b, model %0b",
               rid_free_id,
@@ -273,18 +321,23 @@ module tb_ojv_rtrk;
         if (rid_discard[rid_free_id]) discard_seen++;
         if (int'(rid_free_id) == watch_id) watch_disc = int'(rid_discard[rid_free_id]);
         m_alloc[rid_free_id] = 0;
+        m_timed[rid_free_id] = 0;
         m_free_n[rid_free_id]++;
         free_count_tb++;
       end
 
       // Consumer read data
-      if (rd_pending) begin
+      if (rd_pending && !rd_timeout_q) begin
         check(rb_rd_data == m_data[rd_id_q], $sformatf("slot data of ID %0d", rd_id_q));
+        check(rd_dec_clean, $sformatf("check bits of ID %0d", rd_id_q));
+      end
+      if (rd_pending) begin
         check(
-            {rb_rd_tag, rb_rd_bmask, rb_rd_elem, rb_rd_reg, rb_rd_rot, rb_rd_list, rb_rd_pieces} ==
-              {m_item[rd_id_q].tag, m_item[rd_id_q].bmask, m_item[rd_id_q].elem,
-               m_item[rd_id_q].rg, m_item[rd_id_q].rot, m_item[rd_id_q].list,
-               m_item[rd_id_q].pieces},
+            {rb_rd_tag, rb_rd_line, rb_rd_bmask, rb_rd_elem, rb_rd_reg, rb_rd_rot, rb_rd_eew,
+             rb_rd_list, rb_rd_pieces} ==
+              {m_item[rd_id_q].tag, m_item[rd_id_q].line, m_item[rd_id_q].bmask,
+               m_item[rd_id_q].elem, m_item[rd_id_q].rg, m_item[rd_id_q].rot,
+               m_item[rd_id_q].eew, m_item[rd_id_q].list, m_item[rd_id_q].pieces},
             $sformatf("descriptor of ID %0d", rd_id_q));
       end
 
@@ -297,6 +350,7 @@ module tb_ojv_rtrk;
             elem: ld_elem,
             rg: ld_reg,
             rot: ld_rot,
+            eew: ld_eew,
             list: ld_list,
             ord: ld_ord,
             pieces: ld_pieces,
@@ -337,6 +391,11 @@ module tb_ojv_rtrk;
           m_disc[m_axi_arid]   = it.killed;
           m_beat[m_axi_arid]   = 0;
           m_popped[m_axi_arid] = 0;
+          m_out[m_axi_arid]    = 1;
+          m_timed[m_axi_arid]  = 0;
+          m_tpop[m_axi_arid]   = 0;
+          m_ar_at[m_axi_arid]  = cycle;
+          m_limit[m_axi_arid]  = rd_wdog_limit;
           m_item[m_axi_arid]   = it;
           if (it.line == watch_line) watch_id = int'(m_axi_arid);
         end
@@ -346,25 +405,67 @@ module tb_ojv_rtrk;
           kill_mask[m_item[watch_id].tag])
         kill_beat_hits++;
 
+      // Timeout: once per read, no earlier than the limit and no later than
+      // its bound, never in the cycle of the beat
+      for (int k = 0; k < NUM_RIDS; k++) begin
+        if (dut.timeout_hit[k]) begin
+          longint age;
+          age = cycle - m_ar_at[k];
+          timeouts++;
+          check(m_alloc[k] && m_out[k] && !m_timed[k], $sformatf("timeout of ID %0d", k));
+          check(m_limit[k] != 0, $sformatf("timeout of ID %0d with the watchdog off", k));
+          if (m_limit[k] == rd_wdog_limit)
+            check(
+                age >= longint'(m_limit[k]) &&
+                  age <= longint'(m_limit[k]) + longint'(m_limit[k] / 4) + 8,
+                $sformatf("timeout of ID %0d after %0d cycles, limit %0d", k, age, m_limit[k]));
+          check(!(m_axi_rvalid && int'(m_axi_rid) == k), "timeout in the cycle of its beat");
+          m_timed[k] = 1;
+          m_disc[k]  = 1;
+        end
+      end
+
       // R beat
       if (m_axi_rvalid && m_axi_rready) begin
+        longint age;
+        age = cycle - m_ar_at[m_axi_rid];
         beat_count++;
         check(m_alloc[m_axi_rid] && !m_beat[m_axi_rid], $sformatf("beat for ID %0d", m_axi_rid));
+        if (m_limit[m_axi_rid] != 0 && m_limit[m_axi_rid] == rd_wdog_limit && !m_timed[m_axi_rid])
+          check(age <= longint'(m_limit[m_axi_rid]) + longint'(m_limit[m_axi_rid] / 4) + 8,
+                $sformatf("beat of ID %0d after %0d cycles without a timeout", m_axi_rid, age));
         m_beat[m_axi_rid] = 1;
+        m_out[m_axi_rid]  = 0;
         m_data[m_axi_rid] = m_axi_rdata;
       end
 
-      // Queue pop
+      // Queue pop: a timeout entry comes once and before the late beat's
+      // entry, or merged with it
       if (rb_valid && rb_ready) begin
-        check(m_beat[rb_id] && !m_popped[rb_id], $sformatf("queue gave ID %0d", rb_id));
-        m_popped[rb_id] = 1;
+        if (rb_timeout) begin
+          check(m_timed[rb_id] && !m_tpop[rb_id] && rb_resp == 2'b10, $sformatf(
+                "timeout entry of ID %0d", rb_id));
+          m_tpop[rb_id] = 1;
+          if (rb_free) begin
+            check(m_beat[rb_id] && !m_popped[rb_id], $sformatf("merged entry of ID %0d", rb_id));
+            m_popped[rb_id] = 1;
+            merged++;
+          end
+        end else begin
+          check(m_beat[rb_id] && !m_popped[rb_id] && rb_free, $sformatf("queue gave ID %0d", rb_id
+                ));
+          check(!m_timed[rb_id] || m_tpop[rb_id], $sformatf(
+                "late beat of ID %0d ahead of its timeout entry", rb_id));
+          m_popped[rb_id] = 1;
+        end
       end
     end
 
     // Consumer: pop, read next cycle, free after a random delay
-    rd_pending <= rst_n && rb_valid && rb_ready;
-    rd_id_q    <= rb_id;
-    if (rst_n && rb_valid && rb_ready)
+    rd_pending   <= rst_n && rb_valid && rb_ready;
+    rd_id_q      <= rb_id;
+    rd_timeout_q <= rb_timeout;
+    if (rst_n && rb_valid && rb_ready && rb_free)
       free_q.push_back('{id: int'(rb_id), due: cycle + longint'($urandom_range(1, free_max))});
     rid_free_valid <= 1'b0;
     if (free_q.size() != 0 && free_q[0].due <= cycle) begin
@@ -456,7 +557,7 @@ module tb_ojv_rtrk;
   always @(posedge clk) begin
     // Lines accepted alone are no progress: kills let the input buffer turn
     // over while no read is issued
-    if (!rst_n || pair_start || (m_axi_arvalid && m_axi_arready) || m_axi_rvalid ||
+    if (!rst_n || pair_start || dbe_busy || (m_axi_arvalid && m_axi_arready) || m_axi_rvalid ||
         (rb_valid && rb_ready) || rid_free_valid) begin
       last_move <= cycle;
     end else if (cycle - last_move > STALL_LIMIT) begin
@@ -508,6 +609,7 @@ module tb_ojv_rtrk;
     it.elem   = 10'(n);
     it.rg     = 7'(8 + n);
     it.rot    = OFF_W'(n);
+    it.eew    = 2'(n);
     it.list   = 1'b1;
     it.ord    = 1'b0;
     it.pieces = {`OJV_PIECES{`OJV_PC_W'(n * 4099 + 7)}};
@@ -642,6 +744,249 @@ module tb_ojv_rtrk;
     check(watch_id >= 0 && watch_disc == 1, "killed ordered read discarded");
   endtask
 
+  // Watch one directed read until the watchdog has timed it out and wb has
+  // taken the timeout entry
+  task automatic wait_timed_out(input logic [LINE_W-1:0] line, output int id);
+    int guard;
+    id = -1;
+    guard = 0;
+    while (guard < 2000 && !(id >= 0 && m_timed[id] && m_tpop[id])) begin
+      @(posedge clk);
+      guard++;
+      for (int k = 0; k < NUM_RIDS; k++) if (m_alloc[k] && m_item[k].line == line) id = k;
+    end
+    check(guard < 2000, $sformatf("line %0h never timed out", line));
+  endtask
+
+  // Directed: a held beat times out, the ID stays out until the late beat,
+  // and the late beat only frees it; also with a kill in between
+  task automatic timeout_late_beat(input bit kill_between);
+    item_t it;
+    int    id;
+    int    frees;
+    logic [TAG_W-1:0] tag;
+    tag           = kill_between ? 6'd45 : 6'd44;
+    p_kill        = 0;
+    p_rbready     = 100;
+    hold_r        = 1;
+    rd_wdog_limit = 16'd40;
+    it            = directed_item(tag, 1);
+    dir_q.push_back(it);
+    wait_timed_out(it.line, id);
+    if (id >= 0) begin
+      check(rid_discard[id] && !rid_killed[id], "timed-out ID discarded, not killed");
+      if (kill_between) begin
+        @(negedge clk);
+        kill_req      = 1;
+        kill_req_mask = NTAGS'(1) << tag;
+        wait_cycles(3);
+        check(rid_killed[id] && rid_discard[id], "kill after the timeout marks the ID");
+      end
+      frees = free_count_tb;
+      wait_cycles(100);
+      check(m_alloc[id] && free_count_tb == frees, "timed-out ID held until its late beat");
+      check(!idle, "not idle while a timed-out read waits for its beat");
+      @(negedge clk);
+      release_one = 1;
+      wait_cycles(20);
+      check(!m_alloc[id], "late beat frees the timed-out ID");
+    end
+    hold_r = 0;
+    drain();
+    rd_wdog_limit = 16'h1000;
+  endtask
+
+  // Directed: an ordered read that times out still holds the next ordered
+  // line until its late beat
+  task automatic timeout_ordered();
+    item_t it;
+    int    id;
+    int    ars;
+    p_kill        = 0;
+    p_rbready     = 100;
+    hold_r        = 1;
+    rd_wdog_limit = 16'd40;
+    it            = directed_item(6'd21, 2);
+    it.ord        = 1'b1;
+    dir_q.push_back(it);
+    wait_timed_out(it.line, id);
+    it     = directed_item(6'd22, 3);
+    it.ord = 1'b1;
+    dir_q.push_back(it);
+    ars = ar_count;
+    wait_cycles(100);
+    check(ar_count == ars && !m_axi_arvalid, "ordered line waits for the timed-out read's beat");
+    @(negedge clk);
+    release_one = 1;
+    wait_cycles(20);
+    check(ar_count == ars + 1, "ordered line issued after the late beat");
+    hold_r = 0;
+    drain();
+    rd_wdog_limit = 16'h1000;
+  endtask
+
+  // Directed: many reads time out in one tick and their late beats come back
+  // to back, so timeout entries still wait when their beats arrive
+  task automatic timeout_storm();
+    item_t it;
+    int    guard;
+    p_kill        = 0;
+    p_rbready     = 100;
+    p_arready     = 100;
+    lat_min       = 1;
+    lat_max       = 1;
+    hold_r        = 1;
+    rd_wdog_limit = 16'd40;
+    for (int n = 0; n < 30; n++) dir_q.push_back(directed_item(6'd23, n));
+    guard = 0;
+    while (timeouts == 0 && guard < 2000) begin
+      @(posedge clk);
+      guard++;
+    end
+    check(guard < 2000, "storm: no timeout");
+    hold_r = 0;
+    drain();
+    rd_wdog_limit = 16'h1000;
+  endtask
+
+  // Trap element and kept bytes of lines with bad granules, against a byte
+  // by byte model of contiguous and list lines
+  logic [    VLEN/64-1:0] dbe_bad;
+  logic [      VLENB-1:0] dbe_bmask;
+  logic [      OFF_W-1:0] dbe_rot;
+  logic [            1:0] dbe_eew;
+  logic [`OJV_ELEM_W-1:0] dbe_elem_in;
+  logic                   dbe_list;
+  logic [ `OJV_PCS_W-1:0] dbe_pieces;
+  wire                    dbe_hit;
+  wire  [`OJV_ELEM_W-1:0] dbe_elem;
+  wire  [      VLENB-1:0] dbe_keep_bmask;
+  wire  [ `OJV_PCS_W-1:0] dbe_keep_pieces;
+
+  ojv_wb_dbe #(
+      .VLEN(VLEN)
+  ) u_dbe (
+      .bad        (dbe_bad),
+      .bmask      (dbe_bmask),
+      .rot        (dbe_rot),
+      .eew        (dbe_eew),
+      .elem       (dbe_elem_in),
+      .list       (dbe_list),
+      .pieces     (dbe_pieces),
+      .dbe        (dbe_hit),
+      .dbe_elem   (dbe_elem),
+      .keep_bmask (dbe_keep_bmask),
+      .keep_pieces(dbe_keep_pieces)
+  );
+
+  task automatic dbe_lines(input int rounds);
+    int hits;
+    hits     = 0;
+    dbe_busy = 1;
+    for (int n = 0; n < rounds; n++) begin
+      int eb, line, vstart, evl, first, want;
+      bit active[int];
+      logic [VLENB-1:0] bmask, keep;
+      logic [VLEN/64-1:0] bad;
+      logic [`OJV_PCS_W-1:0] pcs, keep_pcs;
+      bad = '0;
+      for (int g = 0; g < VLEN / 64; g++) bad[g] = ($urandom_range(0, 5) == 0);
+      if (n % 2 == 0) begin
+        // Contiguous: line byte k is op byte 64 * line + k - rot
+        dbe_eew = 2'($urandom);
+        dbe_rot = OFF_W'($urandom);
+        eb      = 1 << dbe_eew;
+        line    = $urandom_range(0, 2);
+        evl     = $urandom_range(1, 3 * VLENB / eb);
+        vstart  = $urandom_range(0, evl - 1);
+        for (int i = 0; i < evl; i++) active[i] = (i >= vstart) && ($urandom_range(0, 3) != 0);
+        bmask = '0;
+        first = -1;
+        for (int k = 0; k < VLENB; k++) begin
+          int d = VLENB * line + k - int'(dbe_rot);
+          if (d >= 0 && d / eb < evl && active[d/eb]) begin
+            bmask[k] = 1'b1;
+            if (first < 0) first = d / eb;
+          end
+        end
+        if (first < 0) continue;
+        want = -1;
+        for (int k = 0; k < VLENB; k++) begin
+          int d = VLENB * line + k - int'(dbe_rot);
+          if (bmask[k] && bad[k/8] && want < 0) want = d / eb;
+        end
+        keep = bmask;
+        if (want >= 0)
+          for (int k = 0; k < VLENB; k++)
+          if ((VLENB * line + k - int'(dbe_rot)) / eb >= want || VLENB * line + k < int'(dbe_rot))
+            keep[k] = 1'b0;
+        keep &= bmask;
+        dbe_bad     = bad;
+        dbe_bmask   = bmask;
+        dbe_elem_in = `OJV_ELEM_W'(first);
+        dbe_list    = 1'b0;
+        dbe_pieces  = '0;
+        #1;
+        check(dbe_hit == (want >= 0), $sformatf("contiguous line: bad granule hit %0b", dbe_hit));
+        if (want >= 0) begin
+          hits++;
+          check(int'(dbe_elem) == want, $sformatf(
+                "contiguous line EEW %0d rot %0d: trap element %0d, model %0d",
+                eb,
+                dbe_rot,
+                dbe_elem,
+                want
+                ));
+        end
+        check(dbe_keep_bmask == keep, $sformatf(
+              "contiguous line: kept bytes %h, model %h", dbe_keep_bmask, keep));
+      end else begin
+        // List: up to eight pieces in ascending element order
+        int npc, elem, off, len;
+        pcs  = '0;
+        npc  = $urandom_range(1, `OJV_PIECES);
+        elem = $urandom_range(0, 100);
+        want = -1;
+        for (int p = 0; p < npc; p++) begin
+          logic [`OJV_PC_W-1:0] pc;
+          elem += $urandom_range(0, 2);
+          len = $urandom_range(0, 7);
+          off = $urandom_range(0, VLENB - 1 - len);
+          pc = '0;
+          pc[`OJV_PC_VALID] = 1'b1;
+          pc[`OJV_PC_OFF] = 6'(off);
+          pc[`OJV_PC_LEN] = 3'(len);
+          pc[`OJV_PC_REL] = 3'($urandom);
+          pc[`OJV_PC_RBY] = 6'($urandom);
+          pc[`OJV_PC_ELEM] = 10'(elem);
+          pcs[p*`OJV_PC_W+:`OJV_PC_W] = pc;
+          for (int b = off; b <= off + len; b++) if (bad[b/8] && want < 0) want = elem;
+        end
+        keep_pcs = pcs;
+        if (want >= 0)
+          for (int p = 0; p < npc; p++)
+          if (int'(pcs[p*`OJV_PC_W+19+:10]) >= want) keep_pcs[p*`OJV_PC_W+:`OJV_PC_W] = '0;
+        dbe_bad     = bad;
+        dbe_bmask   = VLENB'($urandom);
+        dbe_rot     = OFF_W'($urandom);
+        dbe_eew     = 2'($urandom);
+        dbe_elem_in = pcs[19+:10];
+        dbe_list    = 1'b1;
+        dbe_pieces  = pcs;
+        #1;
+        check(dbe_hit == (want >= 0), $sformatf("list line: bad granule hit %0b", dbe_hit));
+        if (want >= 0) begin
+          hits++;
+          check(int'(dbe_elem) == want, $sformatf(
+                "list line: trap element %0d, model %0d", dbe_elem, want));
+        end
+        check(dbe_keep_pieces == keep_pcs, "list line: kept pieces");
+      end
+    end
+    check(hits > rounds / 4, $sformatf("only %0d lines with a used bad granule", hits));
+    dbe_busy = 0;
+  endtask
+
   // Back-to-back lines with a 60-cycle memory and no backpressure
   task automatic throughput();
     longint start;
@@ -679,6 +1024,11 @@ module tb_ojv_rtrk;
       m_alloc[k]   = 0;
       m_alloc_n[k] = 0;
       m_free_n[k]  = 0;
+      m_out[k]     = 0;
+      m_timed[k]   = 0;
+      m_tpop[k]    = 0;
+      m_limit[k]   = 0;
+      m_ar_at[k]   = 0;
     end
     wait_cycles(4);
     @(posedge clk);
@@ -727,6 +1077,38 @@ module tb_ojv_rtrk;
 
     throughput();
     final_checks("throughput");
+
+    // Read watchdog
+    timeout_late_beat(0);
+    final_checks("timeout, late beat");
+    timeout_late_beat(1);
+    final_checks("timeout, kill, late beat");
+    timeout_ordered();
+    final_checks("ordered timeout");
+    timeout_storm();
+    final_checks("timeout storm");
+
+    dbe_lines(20000);
+
+    // Random traffic with a short limit, so about half the reads time out,
+    // with kills and backpressure
+    rd_wdog_limit = 16'd24;
+    p_kill        = 3;
+    p_arready     = 70;
+    p_rbready     = 80;
+    lat_min       = 1;
+    lat_max       = 60;
+    free_max      = 6;
+    tag_span      = 8;
+    items_left    = 3000;
+    while (items_left > 0) @(posedge clk);
+    drain();
+    final_checks("watchdog random");
+    check(timeouts > 500 && late_frees > 300, $sformatf(
+          "only %0d timeouts and %0d late frees", timeouts, late_frees));
+    check(merged > 0, "no late beat met its pending timeout entry");
+    $display("timeouts %0d, late frees %0d, merged entries %0d", timeouts, late_frees, merged);
+    rd_wdog_limit = 16'h1000;
 
     pair_start = 1;
     wait (pair_done);
@@ -799,6 +1181,18 @@ module tb_ojv_rtrk_wb (
   wire                     rb_ready;
   wire  [       RID_W-1:0] rb_id;
   wire  [             1:0] rb_resp;
+  wire                     rb_timeout;
+  wire                     rb_free;
+  wire  [       VLENB-1:0] rb_rd_check;
+  wire  [             1:0] rb_rd_eew;
+  wire  [      LINE_W-1:0] rb_rd_line;
+  wire  [    NUM_RIDS-1:0] rid_killed;
+  wire                     wb_err_valid;
+  wire  [  `OJV_LOG_W-1:0] wb_err_cause;
+  wire  [      LINE_W-1:0] wb_err_line;
+  wire                     wb_err_id_valid;
+  wire  [             5:0] wb_err_id;
+  wire  [             3:0] ce_rb_count;
   wire                     rb_rd_en;
   wire  [       RID_W-1:0] rb_rd_id;
   wire  [        VLEN-1:0] rb_rd_data;
@@ -875,6 +1269,7 @@ module tb_ojv_rtrk_wb (
       .ld_bmask      (ld_bmask),
       .ld_elem       (ld_elem),
       .ld_reg        (ld_reg),
+      .ld_eew        (2'd0),
       .ld_rot        (6'd0),
       .ld_list       (1'b1),
       .ld_ord        (ld_ord),
@@ -896,17 +1291,23 @@ module tb_ojv_rtrk_wb (
       .rb_ready      (rb_ready),
       .rb_id         (rb_id),
       .rb_resp       (rb_resp),
+      .rb_timeout    (rb_timeout),
+      .rb_free       (rb_free),
       .rb_rd_en      (rb_rd_en),
       .rb_rd_id      (rb_rd_id),
       .rb_rd_data    (rb_rd_data),
+      .rb_rd_check   (rb_rd_check),
       .rb_rd_tag     (rb_rd_tag),
       .rb_rd_bmask   (rb_rd_bmask),
       .rb_rd_elem    (rb_rd_elem),
       .rb_rd_reg     (rb_rd_reg),
       .rb_rd_rot     (rb_rd_rot),
+      .rb_rd_eew     (rb_rd_eew),
+      .rb_rd_line    (rb_rd_line),
       .rb_rd_list    (rb_rd_list),
       .rb_rd_pieces  (rb_rd_pieces),
       .rid_discard   (rid_discard),
+      .rid_killed    (rid_killed),
       .rid_free_valid(rid_free_valid),
       .rid_free_id   (rid_free_id),
       .rd_wdog_limit (16'h1000),
@@ -925,17 +1326,23 @@ module tb_ojv_rtrk_wb (
       .rb_ready       (rb_ready),
       .rb_id          (rb_id),
       .rb_resp        (rb_resp),
+      .rb_timeout     (rb_timeout),
+      .rb_free        (rb_free),
       .rb_rd_en       (rb_rd_en),
       .rb_rd_id       (rb_rd_id),
       .rb_rd_data     (rb_rd_data),
+      .rb_rd_check    (rb_rd_check),
       .rb_rd_tag      (rb_rd_tag),
       .rb_rd_bmask    (rb_rd_bmask),
       .rb_rd_elem     (rb_rd_elem),
       .rb_rd_reg      (rb_rd_reg),
       .rb_rd_rot      (rb_rd_rot),
+      .rb_rd_eew      (rb_rd_eew),
+      .rb_rd_line     (rb_rd_line),
       .rb_rd_list     (rb_rd_list),
       .rb_rd_pieces   (rb_rd_pieces),
       .rid_discard    (rid_discard),
+      .rid_killed     (rid_killed),
       .rid_free_valid (rid_free_valid),
       .rid_free_id    (rid_free_id),
       .fl_valid       (fl_valid),
@@ -981,6 +1388,12 @@ module tb_ojv_rtrk_wb (
       .cpl_vstart     (cpl_vstart),
       .cpl_vl_valid   (cpl_vl_valid),
       .cpl_vl         (cpl_vl),
+      .wb_err_valid   (wb_err_valid),
+      .wb_err_cause   (wb_err_cause),
+      .wb_err_line    (wb_err_line),
+      .wb_err_id_valid(wb_err_id_valid),
+      .wb_err_id      (wb_err_id),
+      .ce_rb_count    (ce_rb_count),
       .idle           (wb_idle)
   );
 
@@ -1201,13 +1614,33 @@ module tb_ojv_rtrk_wb (
     return op;
   endfunction
 
-  // Lowest element of a line that answers with an error
+  // Lowest element of a line that answers with an error, or of a piece with
+  // a byte in a granule that the testbench corrupts with two flipped bits
+  logic [VLEN/64-1:0] dbe_line[longint];
+
+  function automatic int piece_bad_elem(input line_c l, input logic [VLEN/64-1:0] bad);
+    for (int p = 0; p < NPC; p++) begin
+      logic [PC_W-1:0] pc;
+      pc = l.pieces[p*PC_W+:PC_W];
+      if (pc[`OJV_PC_VALID])
+        for (int b = int'(pc[`OJV_PC_OFF]); b <= int'(pc[`OJV_PC_OFF]) + int'(pc[`OJV_PC_LEN]); b++)
+        if (bad[b/8]) return int'(pc[`OJV_PC_ELEM]);
+    end
+    return -1;
+  endfunction
+
   function automatic int error_elem(input op_c op);
     int e;
+    int d;
     e = -1;
-    foreach (op.lines[j])
-    if (bad_line.exists(longint'(op.lines[j].line)) && (e < 0 || op.lines[j].elem < e))
-      e = op.lines[j].elem;
+    foreach (op.lines[j]) begin
+      if (bad_line.exists(longint'(op.lines[j].line)) && (e < 0 || op.lines[j].elem < e))
+        e = op.lines[j].elem;
+      if (dbe_line.exists(longint'(op.lines[j].line))) begin
+        d = piece_bad_elem(op.lines[j], dbe_line[longint'(op.lines[j].line)]);
+        if (d >= 0 && (e < 0 || d < e)) e = d;
+      end
+    end
     return e;
   endfunction
 
@@ -1259,6 +1692,7 @@ module tb_ojv_rtrk_wb (
     logic [LINE_W-1:0] line;
   } pend_t;
   pend_t ar_pend[$];
+  logic [LINE_W-1:0] ar_line_of_beat;
   op_c   rs_op = null;
   int    rs_sent = 0;
   int    rs_wait = 0;
@@ -1287,8 +1721,11 @@ module tb_ojv_rtrk_wb (
           check(cpl_trap == (e >= 0) && !cpl_vl_valid, $sformatf(
                 "tag %0d trap %0b, expected error element %0d", cpl_tag, cpl_trap, e));
           if (e >= 0) begin
-            check(cpl_vstart == `OJV_ELEM_W'(e) && cpl_cause == `OJV_CAUSE_LOAD_ACCESS, $sformatf(
-                  "tag %0d vstart %0d cause %0d, expected %0d", cpl_tag, cpl_vstart, cpl_cause, e));
+            check(
+                cpl_vstart == `OJV_ELEM_W'(e) && cpl_cause == ((dbe_line.size() != 0) ?
+                  `OJV_CAUSE_HW_ERROR : `OJV_CAUSE_LOAD_ACCESS),
+                $sformatf(
+                "tag %0d vstart %0d cause %0d, expected %0d", cpl_tag, cpl_vstart, cpl_cause, e));
             ops_trapped++;
             if (o.indexed) begin
               check(rs_op == o && rs_sent == o.nregs, $sformatf(
@@ -1381,12 +1818,62 @@ module tb_ojv_rtrk_wb (
         m_axi_rvalid <= 1'b1;
         m_axi_rid    <= AXI_ID_W'(ar_pend[idx].id);
         m_axi_rdata  <= mem_line(ar_pend[idx].line);
+        ar_line_of_beat <= ar_pend[idx].line;
         m_axi_rresp  <= bad_line.exists(longint'(ar_pend[idx].line)) ? 2'b10 : 2'b00;
         ar_pend.delete(idx);
       end
     end
 
     cpl_ready <= ($urandom_range(0, 99) < p_cpl_ready);
+  end
+
+  // Slot corruption between the beat's write and wb's read: two bits in each
+  // chosen granule of a DBE line, or one bit anywhere in a slot while single
+  // flips are on
+  bit                sbe_on = 0;
+  int                sbe_flips = 0;
+  int                ce_total = 0;
+  int                dbe_beats = 0;
+  int                err_reports = 0;
+  bit                flip_due = 0;
+  int                flip_id;
+  logic [LINE_W-1:0] flip_line;
+
+  always @(posedge clk) begin
+    flip_due  <= m_axi_rvalid && m_axi_rready && rst_n;
+    flip_id   <= int'(m_axi_rid[RID_W-1:0]);
+    flip_line <= ar_line_of_beat;
+    if (rst_n) ce_total <= ce_total + int'(ce_rb_count);
+    if (rst_n && wb_err_valid) begin
+      err_reports <= err_reports + 1;
+      check(wb_err_cause == `OJV_LOG_LOAD_DBE && wb_err_id_valid && dbe_line.exists(
+            longint'(wb_err_line)), $sformatf(
+            "error report cause %0d line %0h", wb_err_cause, wb_err_line));
+    end
+  end
+
+  always @(negedge clk) begin
+    if (flip_due) begin
+      logic [VLEN+VLENB-1:0] slot;
+      slot = u_rtrk.u_data.mem_reg[flip_id];
+      if (dbe_line.exists(longint'(flip_line))) begin
+        for (int g = 0; g < VLEN / 64; g++)
+        if (dbe_line[longint'(flip_line)][g]) begin
+          int b0, b1;
+          b0 = $urandom_range(0, 63);
+          b1 = (b0 + $urandom_range(1, 63)) % 64;
+          slot[64*g+b0] = ~slot[64*g+b0];
+          slot[64*g+b1] = ~slot[64*g+b1];
+        end
+        dbe_beats++;
+      end else if (sbe_on && $urandom_range(0, 1) == 0) begin
+        int b;
+        b = $urandom_range(0, VLEN + VLENB - 1);
+        slot[b] = ~slot[b];
+        sbe_flips++;
+      end
+      u_rtrk.u_data.mem_reg[flip_id] = slot;
+    end
   end
 
   // Cycle watchdog of the list runs
@@ -1576,6 +2063,27 @@ module tb_ojv_rtrk_wb (
     p_kill = 0;
     bad_line.delete();
     run_ops(40, 128, 1);
+
+    // Single flipped bits in half the slots: corrected and counted, one by one
+    sbe_on = 1;
+    run_ops(80, 512, 1);
+    sbe_on = 0;
+    repeat (4) @(posedge clk);
+    check(sbe_flips > 50 && ce_total == sbe_flips, $sformatf(
+          "%0d single flips, %0d corrected granules counted", sbe_flips, ce_total));
+
+    // Double flips in chosen granules of a few lines: cause 19 at the lowest
+    // element with a byte there, restores of indexed loads, one report per
+    // line whose bad granule holds a piece
+    for (int k = 0; k < 6; k++)
+    dbe_line[longint'((64'h10000+64'(k)*192)>>6)] = (VLEN / 64)'(1) <<
+        $urandom_range(0, VLEN / 64 - 1);
+    run_ops(120, 512, 1);
+    check(dbe_beats > 10 && err_reports > 0 && err_reports <= dbe_beats, $sformatf(
+          "%0d beats with bad granules, %0d error reports", dbe_beats, err_reports));
+    dbe_line.delete();
+    $display("slot errors: %0d single flips corrected, %0d beats with bad granules, %0d reports",
+             sbe_flips, dbe_beats, err_reports);
 
     $display(
         "list ops: %0d completed, %0d trapped, %0d restored, %0d killed (%0d in a restore), %0d tags reused after a kill, %0d lines of several writes",
