@@ -49,7 +49,7 @@ First review
      - A kill in the same cycle as the killed op's last beat: the beat was queued, missed the one-cycle kill and was applied after the tag was reused. A late beat after a watchdog timeout did the same. A kill also needed 64 reads of a one-port RAM.
      - data corruption
      - Per-ID tag and discard bit in flops. A kill sets the discard bit of every unfreed ID of a killed tag, including an AR waiting for ARREADY, and wb gates writes and counts on it.
-     - rtrk unit test (kill in the cycle of the last beat); top-level tests ``kill_last_beat``, ``kill_inflight`` and ``kill_arready_low``, and the gather form ``kill_last_beat_reuse``; the timeout case is planned with the watchdog
+     - rtrk unit test (kill in the cycle of the last beat); top-level tests ``kill_last_beat``, ``kill_inflight`` and ``kill_arready_low``, and the gather form ``kill_last_beat_reuse``; the timeout case in the rtrk unit test (timeout, late beat, kill in between) and ``read_timeout``
    * - R8
      - A load fills the page cache for a read-only page, and a younger store hits that entry and writes without a permission check.
      - data corruption
@@ -102,7 +102,7 @@ Second review
      - A read timeout's error entry waits behind a long wb job while the late beat frees the ID; a new load reuses the ID and gets the false fault, and the timed-out load never completes.
      - hang and wrong trap
      - A timed-out flag separate from the discard bit. The ID is freed only when its late beat has arrived and wb has consumed the error entry, and the error entry counts the line as returned.
-     - planned with the read watchdog
+     - rtrk unit test (a timeout storm whose late beats meet their pending timeout entries, random traffic with half the reads timed out), the rtrk checker assertion ``a_timed_free``, ``read_timeout``
 
 Protocol model
 --------------
@@ -122,7 +122,7 @@ The Murphi models (see Protocol model) found no violation of the rules in the un
      - A page fault reported by xlat for element 1 overwrites a read timeout already recorded for element 0 of the same load.
      - wrong trap
      - Errors of one op merge by the lowest element, whatever order they arrive in.
-     - top-level test ``late_fault_after_timeout``, a known issue until the read watchdog is built
+     - top-level test ``late_fault_after_timeout``, a known issue because the test also counts agnostic fills on the timed-out line as writes
    * - P2
      - A store traps at element 1 after its line with element 0 was sent; a younger load of that line is released while the write still waits for its B.
      - wrong result
@@ -152,7 +152,7 @@ The Murphi models (see Protocol model) found no violation of the rules in the un
      - rtrk clears its ordered-read register on a read timeout or on a kill, so the next ordered line is issued before the outstanding beat.
      - ordering
      - The register is cleared only by the R beat of its ID.
-     - ``pm_g1_ordered_timeout_next_ar`` (G1) and ``pm_g2_ordered_kill_reuse`` and ``ordered_gather_kill_reuse`` (G2), known issues until ordered gathers and, for G1, the read watchdog are built
+     - ``pm_g1_ordered_timeout_next_ar`` (G1) and ``pm_g2_ordered_kill_reuse`` and ``ordered_gather_kill_reuse`` (G2), passing; the rtrk unit test ``timeout_ordered`` covers G1 at the unit
 
 Later changes
 -------------

@@ -344,7 +344,7 @@ A double-bit error (any uncorrectable syndrome) has these outcomes:
    * - Where
      - Outcome
    * - reassembly buffer, granule used by an active element of the line
-     - precise trap, cause 19, at the lowest active element of the line with a byte in a bad granule (a fault-only-first load with that element above 0 is trimmed instead), and a log entry of cause 7 with the line's physical address and read ID, which sets ``IRQ_STATUS`` [2]
+     - precise trap, cause 19, at the lowest active element of the line with a byte in a bad granule (a fault-only-first load with that element above 0 is trimmed instead), and a log entry of cause 7 with the line's physical address and read ID, which sets ``IRQ_STATUS`` [2]. No byte of the line at or above that element is written. A line of a killed op is not decoded and is not logged.
    * - reassembly buffer, granule used by no active element of the line
      - ignored
    * - store data slot, read after commit
@@ -356,7 +356,7 @@ A double-bit error (any uncorrectable syndrome) has these outcomes:
 
 An op with several errors reports the lowest element. A granule that no active element uses is decoded and counted like any other in the slots and images.
 
-**Read watchdog.** With ``RD_WDOG`` = L not zero, a read whose R beat has not arrived L cycles after its AR handshake times out, at the latest L + L/4 + 8 cycles after the handshake (a coarse timer serves all 64 IDs). A timeout is an access fault (cause 5) at the lowest active element of the line, reported like an RRESP error. The read ID stays allocated, and its late beat, whenever it comes, only frees it: the beat writes nothing and reports nothing. An ordered indexed op treats a timed-out line as returned, so its next line may issue. A change of ``RD_WDOG`` applies to reads issued after it. With L = 0 a read waits for its beat forever.
+**Read watchdog.** With ``RD_WDOG`` = L not zero, a read whose R beat has not arrived L cycles after its AR handshake times out, at the latest L + L/4 + 8 cycles after the handshake (a coarse timer serves all 64 IDs). A timeout is an access fault (cause 5) at the lowest active element of the line, reported like an RRESP error. The read ID stays allocated, and its late beat, whenever it comes, only frees it: the beat writes nothing and reports nothing. An ordered indexed op does not issue its next line before the late beat of a timed-out line, so another master still sees its accesses in element order. A change from or to 0 applies to reads issued after it. A change between two non-zero values also applies to reads in flight, which then time out no earlier than the smaller and no later than the bound of the larger limit. With L = 0 a read waits for its beat forever.
 
 **Write watchdog.** With ``WR_WDOG`` = L not zero, a write whose B has not arrived L cycles after its AW handshake times out within the same bound. A timeout logs cause 3 with the line's physical address and write-tracker entry and counts the write as finished for its store, so the store can leave the op table. The write-tracker entry stays allocated until the late B, and a later write with a common strobed byte to the same line keeps waiting for it; the late B frees the entry and reports nothing.
 

@@ -164,13 +164,13 @@ The gather figures run under a 60-cycle read latency, a 20-cycle write response,
 
 Seeds 101 to 130 of ``random``, ``random_faults``, ``random_kills`` and ``reset_traffic`` were run once outside CI, and all 120 runs passed.
 
-Unit testbenches: ``dv/unit/agu`` (line walk, fills, active bytes, abort, kill, back-to-back throughput), ``dv/unit/agu_elem`` (the element engine against a piece model written from the unit interfaces: random strided, indexed and segment passes with vstart, masks, zero, negative and wrapping strides and elements split across lines, with port-A grants, piece-stream backpressure and fill-generator delays at random, aborts and kills in mid-pass, exactly one last beat per pass and never while its fills are pending, and back-to-back ``vluxei64`` at LMUL 1 at the piece stream), ``dv/unit/rtrk`` (ID lifecycle under out-of-order beats, kills and ARREADY backpressure, including a kill in the cycle of the last beat; ordered reads one at a time, also when the earlier one is killed; descriptors with piece lists; list lines through rtrk and wb together with agnostic fills, read errors, destination restores, kills and tag reuse), ``dv/unit/st`` (capture of up to nine images, assembly, strobes, the overlap hold, kills during capture, store throughput, and list stores: lines whose pieces come from several registers, bytes written by two pieces where the later must win, split elements, and ordered writes with slow B responses that the next ordered AW must wait for), ``dv/unit/coal`` (the coalescer and the list fill generator against a reference splitter and coalescer: strided, segment and indexed passes with random indices, masks, elements split across lines and kills in mid-pass, every active byte carried exactly once, item order, one last item per pass, fill byte masks, and the 8-in-2 gather rate of the coalescer alone).
+Unit testbenches: ``dv/unit/agu`` (line walk, fills, active bytes, abort, kill, back-to-back throughput), ``dv/unit/agu_elem`` (the element engine against a piece model written from the unit interfaces: random strided, indexed and segment passes with vstart, masks, zero, negative and wrapping strides and elements split across lines, with port-A grants, piece-stream backpressure and fill-generator delays at random, aborts and kills in mid-pass, exactly one last beat per pass and never while its fills are pending, and back-to-back ``vluxei64`` at LMUL 1 at the piece stream), ``dv/unit/rtrk`` (ID lifecycle under out-of-order beats, kills and ARREADY backpressure, including a kill in the cycle of the last beat; ordered reads one at a time, also when the earlier one is killed; descriptors with piece lists; list lines through rtrk and wb together with agnostic fills, read errors, destination restores, kills and tag reuse; the read watchdog: a timeout and its late beat, a kill in between, an ordered read that times out and still holds the next ordered line, a storm of timeouts whose late beats meet their pending timeout entries, and random traffic with half the reads timed out, each against the limit's bound; slot errors: every slot decodes clean, single flipped bits in the slots of list lines are corrected and counted one by one, double flips trap with cause 19 at the lowest element with a byte in the bad granule and are reported, and the trap element and kept bytes of 20,000 random contiguous and list lines against a byte by byte model), ``dv/unit/st`` (capture of up to nine images, assembly, strobes, the overlap hold, kills during capture, store throughput, and list stores: lines whose pieces come from several registers, bytes written by two pieces where the later must win, split elements, and ordered writes with slow B responses that the next ordered AW must wait for), ``dv/unit/coal`` (the coalescer and the list fill generator against a reference splitter and coalescer: strided, segment and indexed passes with random indices, masks, elements split across lines and kills in mid-pass, every active byte carried exactly once, item order, one last item per pass, fill byte masks, and the 8-in-2 gather rate of the coalescer alone).
 
 
 Gather-model cases
 ------------------
 
-Every case that the gather model met (see Protocol models, cases G1 to G11) is a directed test at the ports of ``ojv_lsu``. Completions and register values are checked against the reference model as in every other test. The timing rules of each case are checked from the AR, R, AW and B handshakes and the VRF, completion and kill events that the testbench logs. Case G4 is ``load_fault_at_check_then_mapped`` above, and the list-op tests above cover G2, G5, G6, G8, G10 and G11 a second time with other timing. All of them pass except ``pm_g1_ordered_timeout_next_ar``, which also needs the read watchdog and is a known issue until it is built.
+Every case that the gather model met (see Protocol models, cases G1 to G11) is a directed test at the ports of ``ojv_lsu``. Completions and register values are checked against the reference model as in every other test. The timing rules of each case are checked from the AR, R, AW and B handshakes and the VRF, completion and kill events that the testbench logs. Case G4 is ``load_fault_at_check_then_mapped`` above, and the list-op tests above cover G2, G5, G6, G8, G10 and G11 a second time with other timing. All of them pass.
 
 .. list-table::
    :header-rows: 1
@@ -206,8 +206,7 @@ Planned
 
 These cases belong to parts that are not built yet. Each is written down here so that it lands with its part.
 
-- A read timeout whose error waits behind a long wb job while the late beat arrives (S6).
-- SECDED errors in every array, the write watchdog and the corrected-error counters.
+- SECDED errors in every array at the top level, the write watchdog and the corrected-error counters. The rtrk unit testbench already checks the trap element and the kept bytes of reassembly lines with bad granules against a byte by byte model.
 
 Cover points
 ------------

@@ -104,6 +104,8 @@ One item per cycle at most, ``lq_valid``/``lq_ready``. Items of one pass are con
      - store: the same register as an index within the op's group (0 to 8)
    * - ``lq_rot``
      - ``BASE mod 64``
+   * - ``lq_eew``
+     - ``EEW`` of a contiguous load line (log2 bytes), 0 on every other item; ``wb`` needs it to find the element of a bad byte
    * - ``lq_check``
      - the item belongs to the check pass of a list store (set on every item of the pass, end item included)
 
@@ -279,7 +281,7 @@ xlat outputs
 rtrk and wb
 -----------
 
-``rtrk`` allocates a read ID per load line, writes the descriptor and sends AR. The tag of each ID is a flop, so that a kill can reach every ID at once, and the rest of the descriptor is one 320-bit word per ID in the read descriptor RAM (``ojv_ram_1r1w``, 64 x 320, five 64-bit tiles of the register-file macro in the synthesis build):
+``rtrk`` allocates a read ID per load line, writes the descriptor and sends AR. The tag of each ID is a flop, so that a kill can reach every ID at once, and the rest of the descriptor is one 364-bit word per ID in the read descriptor RAM (``ojv_ram_1r1w``, 64 x 364, six 64-bit tiles of the register-file macro in the synthesis build):
 
 .. list-table::
    :header-rows: 1
@@ -305,6 +307,12 @@ rtrk and wb
    * - ``rot``
      - 6
      - rotation of a contiguous line, unused on a list line
+   * - ``eew``
+     - 2
+     - ``ld_eew``: element size of a contiguous line, for the element of a bad byte
+   * - ``line``
+     - 42
+     - physical line address, for the error log
 
 ``ld_ord`` is not stored in the RAM. Each ID has an ordered flag instead, set when an ``ld_ord`` line is given the ID and cleared when the ID's R beat arrives, whether or not the ID is discarded. An ``ld_ord`` line at the head of ``rtrk``'s input buffer gets no ID while any flag is set, and the lines behind it wait too, since AR issue is in order. The ordered AR therefore leaves two cycles after the previous ordered beat at the earliest: the flag clears at the beat, the line takes its ID in the next cycle, and the AR register is valid in the one after. ``rid_discard`` is set for every allocated ID whose tag is killed, including one whose AR still waits for ARREADY. Each R beat is written to the reassembly buffer slot of its ID and the ID is queued on ``rb_valid``/``rb_id``/``rb_resp``. ``wb`` pops an ID, reads the slot and descriptor with ``rb_rd_en``/``rb_rd_id`` (data on ``rb_rd_*`` one cycle later), and returns the ID with ``rid_free_valid``/``rid_free_id`` once it no longer needs the slot. An ID is never reissued before it is returned.
 
@@ -326,9 +334,17 @@ Errors, SECDED and watchdogs
 
 SECDED is done by two shared combinational modules for one 64-bit granule: ``ojv_secded_enc`` (``data`` to ``check``) and ``ojv_secded_dec`` (``data`` and ``check`` to ``data_out``, ``corrected``, ``uncorrectable``). The column table is in ``ojv_secded_cols.vh``. A 512-bit line uses eight of each, and its 64 check bits sit above the data in the same RAM word (granule g at bits ``VLEN + 8g`` to ``VLEN + 8g + 7``), so the reassembly buffer, the data slots and the operand images become 576 bits wide. Each user registers the decoder outputs in a stage of its own where the clock needs it.
 
-*Reads.* ``rtrk`` encodes each R beat before it writes the slot. ``rb_rd_check`` comes with ``rb_rd_data``, and the descriptor gains the line's physical address (``rb_rd_line``) for the error log. ``wb`` decodes a slot it reads for an OKAY beat that is not discarded. Corrected granules go to ``regs`` as a count per cycle (``ce_rb_count``, 0 to 8). An uncorrectable granule turns its eight bytes into bad bytes. The lowest active element of the line with a bad byte gets cause 19, which binds in the per-tag state like a read error, and the line is logged on ``wb``'s error report (cause 7, line, read ID).
+*Reads.* ``rtrk`` encodes each R beat before it writes the slot. The encoder is five levels of XOR behind ``m_axi_rdata``, well inside the 70% of the cycle that the port leaves, so the beat is not registered first and the ID's lifetime does not grow. ``rb_rd_check`` comes with ``rb_rd_data``, and the descriptor gains the line's physical address (``rb_rd_line``) for the error log and the element size of a contiguous line (``rb_rd_eew``, carried from the contiguous walker as ``lq_eew`` and through ``xlat`` as ``ld_eew``). ``wb`` decodes a slot it reads for an OKAY beat that is not discarded. Corrected granules go to ``regs`` as a count per cycle (``ce_rb_count``, 0 to 8). An uncorrectable granule turns its eight bytes into bad bytes. The lowest active element of the line with a bad byte gets cause 19, which binds in the per-tag state like a read error, and the line is logged on ``wb``'s error report (cause 7, line, read ID).
 
-*Read watchdog.* ``rtrk`` keeps a tick counter that fires every ``RD_WDOG / 4 + 1`` cycles (the integer quarter) and a 3-bit age per ID, cleared at the AR handshake and counted up at each tick until the beat arrives. An ID whose age reaches 5 has timed out. Its discard bit and its timed-out flag are set, its ordered flag is cleared, and a timeout entry (``rb_timeout``) is queued for ``wb`` when no beat is queued in that cycle, one per cycle. ``wb`` counts the timeout entry off like an error beat (cause 5 at ``rb_rd_elem``), reads no slot data and does not return the ID. The late beat is queued as usual and, being discarded, only returns the ID. A beat that arrives in the cycle of its timeout wins and no timeout is reported. The beat queue must hold two entries per ID.
+In ``wb`` the decoders sit in the cycle the slot is read, and their outputs go into a stage of their own (D) between that cycle and the rotation stage S2. The ID still goes back to the free list when the line leaves the read cycle, so the extra stage adds a cycle to the completion but none to the ID's lifetime. Between D and S2 ``ojv_wb_dbe`` finds the trap element and the bytes that may still be written. On a contiguous line, line byte k belongs to element ``rb_rd_elem + ((64 + k - rot) >> EEW) - ((64 + k0 - rot) >> EEW)``, where k0 is the first active byte, so the lowest active bad byte gives the element with two shifts and no divide. On a list line it is the ``ELEM`` of the first piece that has a bad byte. We write only the bytes of elements below the trap element: a contiguous line keeps its active bytes below the trapping element's first byte in the line, and a list line drops every piece whose ``ELEM`` is at or above it. The line then counts off as usual, possibly without a write. For example, an unmasked, aligned ``vle32`` line whose granule 3 (bytes 24 to 31) is bad writes its first six elements and traps at its seventh, ``rb_rd_elem + 6``. The error report is raised one cycle after such a line enters S2 and only when the line is live there. A line of a killed op, or a discarded one, is not decoded and reports nothing. A granule that no active element uses is counted when it is corrected and ignored when it is bad.
+
+*Read watchdog.* ``rtrk`` keeps a tick counter that fires every ``RD_WDOG / 4 + 1`` cycles (the integer quarter) and a 3-bit age per ID, cleared at the AR handshake and counted up at each tick until the beat arrives. A read is watched only when ``RD_WDOG`` was not zero at its AR handshake. An ID whose age has reached 4 times out at the next tick, which is at least L + 2 and at most L + L/4 + 5 cycles after the handshake. Its discard bit is set and a timeout entry is queued for ``wb`` in a cycle without a beat, one per cycle, lowest pending ID first, from a pending flag per ID. ``wb`` counts the timeout entry off like an error beat (cause 5 at ``rb_rd_elem``), reads no slot data and does not return the ID. The late beat is queued as usual and, being discarded, only returns the ID. A beat that arrives in the cycle of its timeout wins and no timeout is reported. The beat queue holds two entries per ID (128).
+
+Each queue entry carries ``rb_timeout`` and ``rb_free``. A beat has ``rb_free`` set, and a timeout entry has ``rb_timeout`` set and ``rb_free`` clear. When a late beat arrives while its ID's timeout entry is still pending, the beat takes the entry's place with both bits set, so ``wb`` counts the error and returns the ID with one entry and the ID can never come back ahead of its timeout entry (design review S6). Because the discard bit is also set by a timeout, ``rtrk`` gives ``wb`` the kill part of it separately (``rid_killed``), and ``wb`` drops a timeout entry only when its ID was killed.
+
+The ordered flag of a timed-out ID stays set until the late beat, so the next line of an ordered op is not issued before that beat. This follows the protocol model (cases G1 and P7), where clearing the flag at the timeout let the next ordered line overtake a read that the slave still holds. An ordered op whose beat never comes therefore blocks the ordered lines behind it, as it does without the watchdog.
+
+A change of ``RD_WDOG`` between two non-zero values changes the tick at once, also for reads in flight, so such a read times out between the smaller limit and the bound of the larger one. Reads issued while ``RD_WDOG`` is 0 never time out.
 
 *Store arrays.* ``st`` encodes port B data into the data slots and port A data into the images as it captures them. The assembly decodes each slot read, counts corrected granules (``ce_sd_count``) and carries a bad-byte vector through its byte rotation and carry register beside the data. A line with a strobed bad byte is not sent and is reported on ``st``'s error report (cause 4, line). It still counts as assembled for the store, so the pass ends normally. ``st`` decodes image reads for the AGU, counts corrected granules (``ce_oi_count``) and returns the corrected word with ``img_rd_bad`` (one bit per granule) two cycles after the request, as before.
 

@@ -36,7 +36,8 @@ This release performs:
 - strided loads, indexed loads (unordered and ordered, 8- to 64-bit indices) and segment loads of all three addressing modes (2 to 8 fields), including fault-only-first segment loads and the restore of the destination above the trap element of a trapping indexed load;
 - whole-register loads and stores (1, 2, 4 and 8 registers) and mask loads and stores;
 - masked and unmasked ops, tail and mask agnostic (all ones) and undisturbed, vstart > 0, misaligned bases and elements, ops crossing a page;
-- precise page faults and access faults from the TLB, and access faults from AXI read errors, at the lowest active element;
+- precise page faults and access faults from the TLB, and access faults from AXI read errors and the read watchdog, at the lowest active element;
+- SECDED on the read reassembly buffer: single-bit errors corrected, double-bit errors trapped with cause 19 at the lowest active element that uses the bad granule;
 - kill by tag with read drain, tag reuse after a kill, and commit gating of stores;
 - load holds behind older stores on overlapping physical ranges (aliases included);
 - the APB register map with the error log and the interrupt for AXI write errors.
@@ -103,7 +104,8 @@ The synthesized netlist has no placement or wire parasitics, so these slacks are
 ## Known issues
 
 - Strided, indexed and segment stores are not performed: `ojv_disp` completes them as illegal instructions. Their check pass, page list (`ojv_xlat_plist`), perform pass and piece assembly are in the RTL and were run in a build with them enabled, where `indexed_store` seed 1 and both `random_scatter` seeds still failed on write data (a store byte written by a younger store before the older store's own write, a wrong byte, and a committed byte never written). Until that is found, the store tests are listed in `dv/tests/known_issues.txt`, and the list-store logic in `ojv_ord`, `ojv_xlat`, `ojv_agu_elem` and `ojv_st` is reached by no test of the suite.
-- The read watchdog, the write watchdog, SECDED on the reassembly and store buffers, and the corrected-error counters are not built. The tests `read_timeout` and `late_fault_after_timeout` fail for this reason and are listed in `dv/tests/known_issues.txt`, and `pm_g1_ordered_timeout_next_ar` needs the read watchdog as well.
+- The write watchdog, SECDED on the store buffer and operand images, and the corrected-error counters are not built. SECDED on the reassembly buffer is built, but `ojv_regs` does not take `wb`'s error report or its corrected-error count yet, so a double-bit error on a load traps without a log entry and `CE_RB` stays 0. No top-level test injects errors into the reassembly buffer yet.
+- `late_fault_after_timeout` fails in its masked rounds because it counts the all-ones fill of a masked-off element on the timed-out line as a write from that line, which the specification allows; it is listed in `dv/tests/known_issues.txt`.
 - The formal proofs are bounded (depths 12 to 26 at VLEN 128, four read IDs and four tags) and cover only the read tracker and writeback.
 - Coverage counts Verilator's line and branch points; continuous assignments without `?:` (most of the decode in `ojv_disp`) carry no point, and expression and toggle coverage are not collected.
 - Spike is not served by this machine's package registries, so the Spike co-simulation of the requirements is not built; the nearest served ISS with RVV has not been set up either.
