@@ -147,6 +147,8 @@ module ojv_rtrk #(
   reg     [     NUM_RIDS-1:0] tq_pend_next;
   reg     [     NUM_RIDS-1:0] killed_reg;
   reg     [     NUM_RIDS-1:0] killed_next;
+  reg     [     NUM_RIDS-1:0] timed_reg;
+  reg     [     NUM_RIDS-1:0] timed_next;
 
   // Tag of the slot being read by wb
   reg     [        TAG_W-1:0] rd_tag_reg;
@@ -334,6 +336,7 @@ module ojv_rtrk #(
     alloc_next   = alloc_reg;
     discard_next = discard_reg;
     killed_next  = killed_reg;
+    timed_next   = timed_reg;
     ord_out_next = ord_out_reg;
     watch_next   = watch_reg;
     tq_pend_next = tq_pend_reg;
@@ -359,6 +362,7 @@ module ojv_rtrk #(
       end
       if (timeout_hit[i]) begin
         watch_next[i]   = 1'b0;
+        timed_next[i]   = 1'b1;
         tq_pend_next[i] = 1'b1;
         discard_next[i] = 1'b1;
       end
@@ -374,6 +378,7 @@ module ojv_rtrk #(
         alloc_next[i]   = 1'b0;
         discard_next[i] = 1'b0;
         killed_next[i]  = 1'b0;
+        timed_next[i]   = 1'b0;
       end
     end
   end
@@ -497,7 +502,10 @@ module ojv_rtrk #(
 
   assign {rb_id, rb_resp, rb_timeout, rb_free} = rbq_out;
 
-  assign idle = !(|alloc_reg) && !in_valid_reg[0] && !rb_valid && !ar_valid_reg && !tq_any;
+  // A read that has timed out and been reported no longer holds the fence,
+  // so a beat that never comes cannot block it
+  assign idle = !(|(alloc_reg & ~timed_reg)) && !in_valid_reg[0] && !rb_valid && !ar_valid_reg &&
+      !tq_any;
 
   // RLAST carries nothing on single-beat reads and the FIFO levels are not
   // needed here; the bound checker covers all of them
@@ -520,6 +528,7 @@ module ojv_rtrk #(
       watch_reg    <= {NUM_RIDS{1'b0}};
       tq_pend_reg  <= {NUM_RIDS{1'b0}};
       killed_reg   <= {NUM_RIDS{1'b0}};
+      timed_reg <= {NUM_RIDS{1'b0}};
       for (i = 0; i < NUM_RIDS; i = i + 1) begin
         age_reg[i] <= {AGE_W{1'b0}};
       end
@@ -536,6 +545,7 @@ module ojv_rtrk #(
       watch_reg    <= watch_next;
       tq_pend_reg  <= tq_pend_next;
       killed_reg   <= killed_next;
+      timed_reg <= timed_next;
       for (i = 0; i < NUM_RIDS; i = i + 1) begin
         age_reg[i] <= age_next[i];
       end

@@ -277,7 +277,7 @@ module ojv_rtrk_chk #(
 
   a_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      idle |-> alloc_reg == '0 && !m_axi_arvalid && !rb_valid && tq_pend_reg == '0);
+      idle |-> (alloc_reg & ~timed_bits) == '0 && !m_axi_arvalid && !rb_valid && tq_pend_reg == '0);
 
 endmodule
 

@@ -575,8 +575,9 @@ module tb_ojv_rtrk;
     int guard;
     items_left = 0;
     guard = 0;
-    while ((!idle || ar_pend.size() != 0 || free_q.size() != 0 || ld_valid || dir_q.size() != 0) &&
-           guard < 20000) begin
+    // A timed-out read leaves idle high while its late beat is still to come
+    while ((!idle || ar_pend.size() != 0 || free_q.size() != 0 || ld_valid || dir_q.size() != 0 ||
+            m_alloc.or() != 0) && guard < 20000) begin
       @(posedge clk);
       guard++;
     end
@@ -785,7 +786,7 @@ module tb_ojv_rtrk;
       frees = free_count_tb;
       wait_cycles(100);
       check(m_alloc[id] && free_count_tb == frees, "timed-out ID held until its late beat");
-      check(!idle, "not idle while a timed-out read waits for its beat");
+      check(idle, "a reported timeout does not hold the fence while its beat is late");
       @(negedge clk);
       release_one = 1;
       wait_cycles(20);
