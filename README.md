@@ -104,7 +104,7 @@ The synthesized netlist has no placement or wire parasitics, so these slacks are
 ## Known issues
 
 - Strided, indexed and segment stores are not performed: `ojv_disp` completes them as illegal instructions. Their check pass, page list (`ojv_xlat_plist`), perform pass and piece assembly are in the RTL and were run in a build with them enabled, where `indexed_store` seed 1 and both `random_scatter` seeds still failed on write data (a store byte written by a younger store before the older store's own write, a wrong byte, and a committed byte never written). Until that is found, the store tests are listed in `dv/tests/known_issues.txt`, and the list-store logic in `ojv_ord`, `ojv_xlat`, `ojv_agu_elem` and `ojv_st` is reached by no test of the suite.
-- The write watchdog, SECDED on the store buffer and operand images, and the corrected-error counters are not built. SECDED on the reassembly buffer is built, but `ojv_regs` does not take `wb`'s error report or its corrected-error count yet, so a double-bit error on a load traps without a log entry and `CE_RB` stays 0. No top-level test injects errors into the reassembly buffer yet.
+- The write watchdog, SECDED on the store buffer and operand images, and the corrected-error counters are not built. SECDED on the reassembly buffer is built, and `wb` drives its error report and corrected-error count, but `ojv_regs` on this branch neither logs nor counts them, so a double-bit error on a load traps without a log entry and `CE_RB` stays 0. The top-level tests `ecc_rb_unit`, `ecc_rb_segment` and `ecc_rb_gather` stop at their first `CE_RB` check for this reason.
 - A timed-out read no longer holds the fence, as the Interface specification (Commit, kill and fence) requires, but the testbench's fence checks still wait for its late beat, so `read_timeout`, `late_fault_after_timeout` and `read_wdog_bound` fail on those checks and are listed in `dv/tests/known_issues.txt`. `late_fault_after_timeout` also counts an agnostic fill on the timed-out line as a write from that line.
 - The formal proofs are bounded (depths 12 to 26 at VLEN 128, four read IDs and four tags) and cover only the read tracker and writeback.
 - Coverage counts Verilator's line and branch points; continuous assignments without `?:` (most of the decode in `ojv_disp`) carry no point, and expression and toggle coverage are not collected.
