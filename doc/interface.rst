@@ -358,7 +358,7 @@ A double-bit error (any uncorrectable syndrome) has these outcomes:
 
 An op with several errors reports the lowest element. A granule that no active element uses is decoded and counted like any other in the slots and images. A line assembled from a data slot with a bad granule is suppressed only when it strobes a byte of that granule; otherwise the line is sent and nothing is logged.
 
-**Read watchdog.** With ``RD_WDOG`` = L not zero, a read whose R beat has not arrived L cycles after its AR handshake times out, at the latest L + L/4 + 8 cycles after the handshake (a coarse timer serves all 64 IDs). A timeout is an access fault (cause 5) at the lowest active element of the line, reported like an RRESP error. The read ID stays allocated, and its late beat, whenever it comes, only frees it: the beat writes nothing and reports nothing. An ordered indexed op does not issue its next line before the late beat of a timed-out line, so another master still sees its accesses in element order. A change from or to 0 applies to reads issued after it. A change between two non-zero values also applies to reads in flight, which then time out no earlier than the smaller and no later than the bound of the larger limit. With L = 0 a read waits for its beat forever.
+**Read watchdog.** With ``RD_WDOG`` = L not zero, a read whose R beat has not arrived L cycles after its AR handshake times out, at the latest L + L/4 + 8 cycles after the handshake (a coarse timer serves all 64 IDs). A timeout is an access fault (cause 5) at the lowest active element of the line, reported like an RRESP error. The read ID stays allocated, and its late beat, whenever it comes, only frees it: the beat writes nothing and reports nothing. An ordered indexed op does not issue its next line before the late beat of a timed-out line, so another master still sees its accesses in element order. A change from 0 arms only the reads issued after it. A change to 0 stops the watchdog at once, so reads in flight then wait for their beats. A change between two non-zero values also applies to reads in flight, which then time out no earlier than the smaller and no later than the bound of the larger limit. With L = 0 a read waits for its beat forever.
 
 **Write watchdog.** With ``WR_WDOG`` = L not zero, a write whose B has not arrived L cycles after its AW handshake times out within the same bound. A timeout logs cause 3 with the line's physical address and write-tracker entry and counts the write as finished for its store, so the store can leave the op table. The write-tracker entry stays allocated until the late B, so its ID is not reused and a later write with a common strobed byte to the same line keeps waiting for it. The late B frees the entry and reports nothing, whatever its BRESP. If the B never comes, the entry stays allocated until reset, and a later write that overlaps it never goes out, which stalls the perform passes behind it. The cause-3 entry is then the only report, because a logged hang is preferred to a silent overwrite.
 

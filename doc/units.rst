@@ -344,7 +344,7 @@ Each queue entry carries ``rb_timeout`` and ``rb_free``. A beat has ``rb_free`` 
 
 The ordered flag of a timed-out ID stays set until the late beat, so the next line of an ordered op is not issued before that beat. This follows the protocol model (cases G1 and P7), where clearing the flag at the timeout let the next ordered line overtake a read that the slave still holds. An ordered op whose beat never comes therefore blocks the ordered lines behind it, as it does without the watchdog.
 
-A change of ``RD_WDOG`` between two non-zero values changes the tick at once, also for reads in flight, so such a read times out between the smaller limit and the bound of the larger one. Reads issued while ``RD_WDOG`` is 0 never time out.
+A change of ``RD_WDOG`` between two non-zero values changes the tick at once, also for reads in flight, so such a read times out between the smaller limit and the bound of the larger one. Reads issued while ``RD_WDOG`` is 0 never time out, and a change to 0 stops the tick, so reads in flight then never time out either.
 
 *Store arrays.* ``st`` encodes port B data into the data slots and port A data into the images as it captures them. The assembly decodes each slot read, counts corrected granules (``ce_sd_count``) and carries a bad-byte vector through its byte rotation and carry register beside the data. A line with a strobed bad byte is not sent and is reported on ``st``'s error report (cause 4, line). It still counts as assembled for the store, so the pass ends normally. ``st`` decodes image reads for the AGU, counts corrected granules (``ce_oi_count``) and returns the corrected word with ``img_rd_bad`` (one bit per granule) two cycles after the request, as before.
 
