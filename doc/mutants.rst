@@ -174,28 +174,28 @@ The table below gives the result of every row with all eight units listed. It co
      - assertion ``a_valid_in_reset``
    * - M17
      - rtrk
-     - ``ojv_rtrk.v:255``
+     - ``ojv_rtrk.v:257``
      - control
      - ``unit:rtrk``
      - killed
      - cycle watchdog
    * - M18
      - rtrk
-     - ``ojv_rtrk.v:212``
+     - ``ojv_rtrk.v:214``
      - control
      - ``unit:rtrk``
      - killed
      - testbench compare
    * - M19
      - rtrk
-     - ``ojv_rtrk.v:349``
+     - ``ojv_rtrk.v:352``
      - data
      - ``unit:rtrk``
      - killed
      - testbench compare
    * - M20
      - rtrk
-     - ``ojv_rtrk.v:254``
+     - ``ojv_rtrk.v:256``
      - data
      - ``unit:rtrk``
      - killed
