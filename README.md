@@ -37,7 +37,8 @@ This release performs:
 - strided stores, indexed stores (unordered and ordered) and segment stores of all three addressing modes, checked against the TLB before commit and performed after commit on the pages of that check;
 - whole-register loads and stores (1, 2, 4 and 8 registers) and mask loads and stores;
 - masked and unmasked ops, tail and mask agnostic (all ones) and undisturbed, vstart > 0, misaligned bases and elements, ops crossing a page;
-- precise page faults and access faults from the TLB, and access faults from AXI read errors, at the lowest active element;
+- precise page faults and access faults from the TLB, and access faults from AXI read errors and the read watchdog, at the lowest active element;
+- SECDED on the read reassembly buffer: single-bit errors corrected, double-bit errors trapped with cause 19 at the lowest active element that uses the bad granule;
 - kill by tag with read drain, tag reuse after a kill, and commit gating of stores;
 - load holds behind older stores on overlapping physical ranges (aliases included);
 - the APB register map with the error log and the interrupt for AXI write errors.
@@ -74,7 +75,7 @@ runs, in order:
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| LMUL-8 `vle64` stream, line-aligned base | 0.9 lines/cycle | 0.913 | `make test` (`perf_vle64_aligned`) |
+| LMUL-8 `vle64` stream, line-aligned base | 0.9 lines/cycle | 0.910 | `make test` (`perf_vle64_aligned`) |
 | LMUL-8 `vle64` stream, base 64m + 8 | 0.9 lines/cycle | 0.927 | `make test` (`perf_vle64_misaligned`) |
 | LMUL-8 `vse64` stream, line-aligned base | 0.9 lines/cycle | 0.948 | `make test` (`perf_vse64_aligned`) |
 | LMUL-8 `vse64` stream, base 64m + 8 | 0.9 lines/cycle | 0.977 | `make test` (`perf_vse64_misaligned`) |
@@ -101,7 +102,7 @@ The synthesized netlist has no placement or wire parasitics, so these slacks are
 
 ## Known issues
 
-- The read watchdog and SECDED on the reassembly buffer are not built. The tests `read_timeout` and `late_fault_after_timeout` fail for this reason and are listed in `dv/tests/known_issues.txt`, and `pm_g1_ordered_timeout_next_ar` needs the read watchdog as well. The corrected-error counters and the four-source error log are built in `ojv_regs`. The write tracker, the store assembly and the AGU report to the log and `ojv_st` counts the slot and image corrections, but wb's report and the reassembly-buffer count are tied to 0 at the top.
+- A timed-out read no longer holds the fence, as the Interface specification (Commit, kill and fence) requires, but the testbench's fence checks still wait for its late beat, so `read_timeout`, `late_fault_after_timeout` and `read_wdog_bound` fail on those checks and are listed in `dv/tests/known_issues.txt`. `late_fault_after_timeout` also counts an agnostic fill on the timed-out line as a write from that line.
 - The formal proofs are bounded (depths 12 to 26 at VLEN 128, four read IDs and four tags) and cover only the read tracker and writeback.
 - Coverage counts Verilator's line and branch points; continuous assignments without `?:` (most of the decode in `ojv_disp`) carry no point, and expression and toggle coverage are not collected.
 - Spike is not served by this machine's package registries, so the Spike co-simulation of the requirements is not built; the nearest served ISS with RVV has not been set up either.
