@@ -1068,7 +1068,61 @@ module ojv_tb_top;
       else fail($sformatf("core: killed tag %0d dispatched again in the kill cycle", s_disp_tag));
   endfunction
 
-  // Fence only when no TLB, read or write request is without its response
+  // A read or write younger than the watchdog limit it was issued under cannot
+  // have timed out, so it holds the fence; with a limit of 0 every one does
+  int rd_wdog_limit = 32'h1000;
+  int wr_wdog_limit = 32'h1000;
+  bit rd_busy[64];
+  bit wr_busy[64];
+  int rd_limit[64];
+  int wr_limit[64];
+  longint unsigned rd_at[64];
+  longint unsigned wr_at[64];
+
+  function automatic int young_requests(bit read);
+    int young = 0;
+    for (int i = 0; i < 64; i++) begin
+      if (read) begin
+        if (!rd_busy[i] || (m_axi_rvalid && m_axi_rready && m_axi_rid == i)) continue;
+        if (rd_limit[i] == 0 || now - rd_at[i] < longint'(rd_limit[i])) young++;
+      end else begin
+        if (!wr_busy[i] || (m_axi_bvalid && m_axi_bready && m_axi_bid == i)) continue;
+        if (wr_limit[i] == 0 || now - wr_at[i] < longint'(wr_limit[i])) young++;
+      end
+    end
+    return young;
+  endfunction
+
+  function automatic void watchdog_tracking();
+    if (s_apb_psel && s_apb_penable && s_apb_pwrite && s_apb_pready && !s_apb_pslverr) begin
+      if (s_apb_paddr == 12'h008) rd_wdog_limit = s_apb_pwdata[15:0];
+      if (s_apb_paddr == 12'h00C) wr_wdog_limit = s_apb_pwdata[15:0];
+    end
+    if (m_axi_rvalid && m_axi_rready) rd_busy[m_axi_rid] = 0;
+    if (m_axi_bvalid && m_axi_bready) wr_busy[m_axi_bid] = 0;
+    if (m_axi_arvalid && m_axi_arready) begin
+      rd_busy[m_axi_arid]  = 1;
+      rd_at[m_axi_arid]    = now;
+      rd_limit[m_axi_arid] = rd_wdog_limit;
+    end
+    if (m_axi_awvalid && m_axi_awready) begin
+      wr_busy[m_axi_awid]  = 1;
+      wr_at[m_axi_awid]    = now;
+      wr_limit[m_axi_awid] = wr_wdog_limit;
+    end
+  endfunction
+
+  function automatic void watchdog_reset();
+    rd_wdog_limit = 32'h1000;
+    wr_wdog_limit = 32'h1000;
+    for (int i = 0; i < 64; i++) begin
+      rd_busy[i] = 0;
+      wr_busy[i] = 0;
+    end
+  endfunction
+
+  // Fence only when no TLB request and no read or write that can still be
+  // waited for is without its response
   function automatic void port_monitor();
     int tlb_left = port_tlb_out - int'(s_tlb_valid);
     int rd_left = port_rd_out - int'(m_axi_rvalid && m_axi_rready);
@@ -1082,7 +1136,8 @@ module ojv_tb_top;
            ));
     if (s_fence_valid && s_fence_ready) begin
       fence_accept_at = now;
-      if (tlb_busy || rd_left > 0 || m_axi_arvalid || wr_left > 0 || m_axi_awvalid || m_axi_wvalid)
+      if (tlb_busy || young_requests(1) > 0 || m_axi_arvalid || young_requests(0) > 0 ||
+          m_axi_awvalid || m_axi_wvalid)
         fail($sformatf(
              "fence: accepted with TLB %0d, reads %0d, writes %0d outstanding (tlb %0d ar %0d aw %0d w %0d valid)",
              tlb_left,
@@ -1099,6 +1154,7 @@ module ojv_tb_top;
     port_tlb_out = tlb_left + int'(m_tlb_valid);
     port_rd_out = rd_left + int'(m_axi_arvalid && m_axi_arready);
     port_wr_out = wr_left + int'(m_axi_awvalid && m_axi_awready);
+    watchdog_tracking();
   endfunction
 
   always @(posedge clk) begin
@@ -1113,6 +1169,7 @@ module ojv_tb_top;
       port_tlb_out = 0;
       port_rd_out  = 0;
       port_wr_out  = 0;
+      watchdog_reset();
       reset_edges++;
       if (check_reset_ports && (reset_edges > 1 || strict_reset_outputs)) check_reset_outputs();
       core_reset();
@@ -1193,6 +1250,12 @@ module ojv_tb_top;
     target = fence_done + 1;
     fence_request++;
     while (fence_done < target) @(posedge clk);
+
+    // Timed-out reads and writes no longer hold the fence; wait for their late responses
+    for (int waited = 0; !u_axi.idle(); waited++) begin
+      if (waited > WATCHDOG) fail("drain: AXI responses still outstanding after the fence");
+      @(posedge clk);
+    end
     repeat (4) @(posedge clk);
   endtask
 
