@@ -240,7 +240,7 @@ The reference model gives the outcomes. A line in ``rb_dbe`` is a hardware error
    * - ``random_ecc``
      - 1,500 random ops of every built kind under backpressure, held responses and kills, with single errors at a rate of 3% of the writes of every array, double errors on five read lines, read errors and write errors. Completions, registers and memory against the model; the counters no higher than the corrected granules (discarded beats and killed stores are not read) and every log entry traced to an injected error.
 
-The read watchdog tests ``read_timeout``, ``late_fault_after_timeout`` and ``pm_g1_ordered_timeout_next_ar`` above cover the late beat after a timeout.
+The read watchdog tests ``read_timeout``, ``late_fault_after_timeout`` and ``pm_g1_ordered_timeout_next_ar`` above cover the late beat after a timeout. Because a timed-out read or write no longer holds the fence, the fence check of the testbench counts a request only while it is younger than the watchdog limit it was issued under (any age when that limit is 0), and ``drain`` waits for the late responses before the final checks.
 
 Planned
 -------
