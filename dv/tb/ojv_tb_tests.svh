@@ -3893,7 +3893,8 @@ task automatic test_ecc_oi(bit scatter);
   img_poison_on = 0;
 endtask
 
-// BRESP errors: each logged with its line and AWID, in B order
+// BRESP errors: each logged with its line and AWID, in B order. The error
+// lines stay in wr_err, because memory may or may not hold their data.
 task automatic test_bresp_log();
   ecc_setup(0);
   for (int round = 0; round < 8; round++) begin
@@ -3905,7 +3906,6 @@ task automatic test_bresp_log();
     ecc_round_start();
     aw_events.delete();
     b_events.delete();
-    wr_err.delete();
     for (int r = 0; r < 4; r++) begin
       void'(translate(base + 64 * r, 1, pa));
       if ($urandom_range(1) || r == 0) begin
@@ -3934,7 +3934,6 @@ task automatic test_bresp_log();
     end
     expect_status(32'h1, $sformatf("round %0d", round));
   end
-  wr_err.delete();
 endtask
 
 // The log keeps its four oldest entries, then counts what it drops up to 255;
@@ -3990,7 +3989,6 @@ task automatic test_elog_overflow();
   expect_status(32'h1, "after the overflow was cleared");
   reg_wr(REG_IRQ_STATUS, 32'h1);
   expect_status(32'h0, "after every status bit was cleared");
-  wr_err.delete();
 endtask
 
 // Counters saturate at 0xFFFF and a write clears them
