@@ -24,7 +24,7 @@ First review
      - An older gather's index read and a younger masked store's mask capture use VRF port A in one cycle; the data comes back with no owner. A store also wrote two images per cycle into one array.
      - data corruption
      - One port-A arbiter in the AGU with a two-cycle owner pipe. Index and mask images live in their own array, data slots in another, one write per cycle each.
-     - Masked loads and masked stores in the random tests meet on port A, counted by the AGU checker's contention cover point (``make coverage``). ``porta_contention`` and ``random_scatter`` mix gathers with masked stores and scatters; they are known issues until those kinds are built.
+     - Masked loads and masked stores in the random tests meet on port A, counted by the AGU checker's contention cover point (``make coverage``). ``porta_contention`` and ``random_scatter`` mix gathers with masked stores and scatters, passing.
    * - R3
      - Virtual pages 0x10000 and 0x50000 map one frame. A ``vse64`` to the first and a younger ``vle64`` from the second have disjoint virtual ranges, so the load read stale bytes.
      - wrong result
@@ -34,7 +34,7 @@ First review
      - A store trapped at element 0, or with an all-zero mask, sends no write and so gets no B. It kept its op-table entry and slots and later loads hung.
      - deadlock
      - A store leaves the op table when its perform pass has ended and it has no write in flight, and its slots are freed at pass end at the latest.
-     - top-level test ``store_nothing`` (stores trapped at their first element and all-masked stores, each followed by a load and a store to the same bytes); the scatter form ``scatter_nothing`` is a known issue until scatters are built
+     - top-level test ``store_nothing`` (stores trapped at their first element and all-masked stores, each followed by a load and a store to the same bytes); the scatter form ``scatter_nothing`` likewise
    * - R5
      - An LMUL-8 ``vle64`` stream at base 64m + 8 took two VRF writes per line; ``vse64`` at that base held op k+1's first line for op k's B on the shared line.
      - target missed
@@ -54,7 +54,7 @@ First review
      - A load fills the page cache for a read-only page, and a younger store hits that entry and writes without a permission check.
      - data corruption
      - Each page-cache entry records whether a store request filled it; a store lookup hits only such an entry.
-     - top-level test ``ro_store``; the scatter form ``ro_scatter`` is a known issue until scatters are built
+     - top-level tests ``ro_store`` and, for scatters, ``ro_scatter``
    * - R9
      - A random gather needs about 0.82 TLB requests per cycle. With credits returned a cycle late, a 4-cycle TLB gives only 0.80.
      - target missed (minor)
@@ -86,13 +86,13 @@ Second review
    * - S3
      - A committed strided store is translated again at perform time; after an eviction and a page-table change the new walk faults or returns another frame.
      - data corruption
-     - A store never translates again after its check. Contiguous stores keep their two physical pages in ord. Strided and indexed stores will keep the pages found by their check pass in a page list reserved per store.
-     - top-level test ``store_remap_before_perform`` for contiguous stores; the strided form ``strided_store_remap`` is a known issue until strided stores are built
+     - A store never translates again after its check. Contiguous stores keep their two physical pages in ord. Strided, indexed and segment stores keep the pages found by their check pass in a page list reserved per store.
+     - top-level tests ``store_remap_before_perform`` for contiguous stores and ``strided_store_remap`` for strided stores
    * - S4
      - An ordered indexed store writes data to line A and a flag to line B; the two writes have different AXI IDs and may be performed in either order.
      - ordering
      - For ordered indexed ops each line is issued only after the previous line's R or B has arrived.
-     - ``ordered_gather_no_overtake`` (first R held, each AR after the R before), passing, and the rtrk unit tests ``ordered_chain`` and ``ordered_kill`` and the ``life`` proof on the read side; ``ordered_scatter_b_wait`` (first B held, each AW after the B before) is a known issue until scatters are built
+     - ``ordered_gather_no_overtake`` (first R held, each AR after the R before), passing, and the rtrk unit tests ``ordered_chain`` and ``ordered_kill`` and the ``life`` proof on the read side; ``ordered_scatter_b_wait`` (first B held, each AW after the B before) on the write side, passing
    * - S5
      - A killed load's TLB request is still outstanding when a fence is accepted; the late reply refills the page cache with a translation from before the fence.
      - data corruption
@@ -191,3 +191,48 @@ Later changes
      - none
      - adopted, to take ``s_kill_tag`` off the grant and off the completion queue pops (``make synth``)
      - ``kill_meets_completion``, ``random_kills``, ``pm_g9_list_beat_in_kill_window``
+
+Error handling
+--------------
+
+The SECDED, watchdog and error-log rules were worked through against the requirements and the write model (doc/protocol_model.rst, write model) before their RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E1
+     - A write times out and its tracker entry is freed at the timeout. A later write with a common strobed byte to the same line then goes out while the timed-out one is still in flight, and AXI may apply them in either order; with the ID freed as well, the entry's ID is reused before its B.
+     - data corruption
+     - The entry keeps its line, strobes and ID until the late B; only the store's count of writes in flight drops at the timeout.
+     - ``pm_w1_timeout_holds_overlap`` (cases W1 and W2 of the write model)
+   * - E2
+     - A store counts a timed-out write until its late B, or the fence waits for every tracker entry. When the B never comes, the store never leaves the op table and every later fence waits for ever.
+     - deadlock
+     - The count drops at the timeout, and a timed-out read or write no longer holds the fence.
+     - ``pm_w3_timeout_b_never``, ``fence_after_timeout`` (cases W3 and W5)
+   * - E3
+     - A late B with SLVERR after a timeout is logged a second time.
+     - wrong result
+     - A late B only frees its entry.
+     - ``pm_w4_late_error_b`` (case W4)
+   * - E4
+     - A line suppressed for a double-bit error in a data slot is counted as a write in flight, so its store never leaves.
+     - deadlock
+     - A suppressed line sends no AW, takes no tracker entry and is counted as assembled.
+     - ``pm_w6_suppressed_line_leaves``, ``ecc_sd`` (case W6)
+   * - E5
+     - A read timeout clears the ordered-read flag, so the next line of an ordered gather is read before the timed-out one returns.
+     - ordering
+     - The flag is cleared only by the late beat.
+     - ``pm_g1_ordered_timeout_next_ar``
+   * - E6
+     - A double-bit error in a scatter's index image is found in its perform pass, after commit, although the check pass read the same image before commit.
+     - imprecise where a precise trap was possible
+     - The check pass traps with cause 19 at the lowest poisoned element; a perform pass drops poisoned elements and logs cause 5.
+     - ``ecc_oi_scatter``, ``ecc_oi_mask``, the agu_elem unit testbench
