@@ -104,28 +104,28 @@ The table below gives the result of every row with all eight units listed. It co
      - assertion at ``ojv_disp_chk.sv:164``
    * - M05
      - ord
-     - ``ojv_ord.v:726``
+     - ``ojv_ord.v:748``
      - control
      - ``top:us_store 1``
      - killed
      - cycle watchdog
    * - M06
      - ord
-     - ``ojv_ord.v:746``
+     - ``ojv_ord.v:769``
      - control
      - ``top:us_store 1``
      - killed
      - assertion ``a_chk_rsp_pending``
    * - M07
      - ord
-     - ``ojv_ord.v:522``
+     - ``ojv_ord.v:531``
      - data
      - ``top:store_load 1``
      - killed
      - testbench compare
    * - M08
      - ord
-     - ``ojv_ord.v:756``
+     - ``ojv_ord.v:779``
      - data
      - ``top:alias 1``
      - waived
@@ -272,7 +272,7 @@ The table below gives the result of every row with all eight units listed. It co
      - testbench cycle watchdog (the fence is never accepted)
    * - M34
      - agu
-     - ``ojv_agu_contig.v:458``
+     - ``ojv_agu_contig.v:473``
      - control
      - ``unit:agu``
      - killed

@@ -2945,91 +2945,116 @@ task automatic run_test(string name);
     "random_ecc": {which, arg0} = {32'd728, 32'd1500};
     default: fail($sformatf("unknown test %s", name));
   endcase
-  case (which)
-    0: test_us(arg0, arg1, arg2);
-    1: test_page_cross();
-    2: test_second_page_fault(arg0);
-    3: test_read_error();
-    4: test_fof();
-    5: test_whole();
-    6: test_mask();
-    7: test_illegal();
-    8: test_noop();
-    9: test_store_load(arg0);
-    10: test_ro_store();
-    11: test_kill_inflight();
-    12: test_kill_arready_low();
-    13: test_store_tag_reuse();
-    14: test_fence();
-    15: test_bresp_error();
-    16: test_apb_regs();
-    80: test_reg_reset_values();
-    81: test_elog_fill(arg0);
-    17: test_random(arg0, arg1, arg2, arg3);
-    18: test_reset_traffic();
-    20: test_read_timeout();
-    21: test_store_nothing();
-    22: test_kill_last_beat();
-    23: test_fence_after_killed_miss();
-    24: test_store_remap_before_perform();
-    25: test_store_trap_partial_load(arg0);
-    26: test_late_fault_after_timeout();
-    27: test_kill_meets_completion();
-    28: test_checked_load(arg0);
-    60: test_pm_g1_ordered_timeout_next_ar();
-    61: test_pm_g2_ordered_kill_reuse();
-    62: test_pm_g3_checked_fault_only_active();
-    63: test_pm_g5_restore_with_fill();
-    64: test_pm_g6_restore_info_cleared();
-    65: test_pm_g7_cpl_after_restore_write();
-    66: test_pm_g8_killed_restore_reuse();
-    67: test_pm_g9_list_beat_in_kill_window();
-    68: test_pm_g10_younger_store_no_hold();
-    69: test_pm_g11_list_waits_committed_store();
-    29: test_strided(arg0);
-    30: test_indexed(arg0);
-    31: test_segment(arg0);
-    32: test_fof_list(arg0);
-    33: test_gather_straddle_fault();
-    34: test_kill_last_beat_reuse();
-    35: test_seg8_vstart(arg0);
-    36: test_ordered_scatter_dup_gather();
-    37: test_gather_trap_vd_is_vs2();
-    38: test_contract_violation(arg0);
-    39: test_porta_contention();
-    40: test_ordered_gather_no_overtake();
-    41: test_ordered_scatter_b_wait();
-    42: test_scatter_nothing();
-    43: test_ro_scatter();
-    44: test_strided_store_remap();
-    45: test_random_list(arg0, arg1);
-    46: test_perf_gather(arg0, arg1, arg2, arg3);
-    47: test_perf_kill(arg0);
-    48: test_ref_model_list();
-    49: test_ordered_gather_kill_reuse();
-    50: test_gather_fault_with_fill();
-    51: test_restore_tag_reuse();
-    52: test_restore_kill_reuse();
-    53: test_list_load_between_stores();
-    54: test_gather_after_held_store();
-    70: test_alias_scatter();
-    71: test_scatter_dup_bytes();
-    72: test_scatter_trap_partial();
-    73: test_scatter_kill();
-    720: test_ecc_rb(arg0);
-    721: test_read_wdog_bound();
-    722: test_write_timeout();
-    723: test_ecc_sd();
-    724: test_ecc_oi(arg0);
-    725: test_bresp_log();
-    726: test_elog_overflow();
-    727: test_ce_saturate();
-    728: test_random_ecc(arg0);
-    default: test_perf(arg0, arg1);
-  endcase
+  test_which = which;
+  {test_a0, test_a1, test_a2, test_a3} = {arg0, arg1, arg2, arg3};
+  test_go = 1;
+  wait (test_body_done);
   drain();
   final_checks();
 endtask
+
+// One initial block per test, each waiting for run_test to name it. Verilator
+// inlines a test task into the process that calls it, and one process calling
+// every test became a single coroutine that took gcc most of an hour.
+int test_which = -1;
+int test_a0 = 0;
+int test_a1 = 0;
+int test_a2 = 0;
+int test_a3 = 0;
+bit test_go = 0;
+bit test_body_done = 0;
+
+`define OJV_TEST(NUMBER, CALL) \
+  initial begin \
+    wait (test_go); \
+    if (test_which == (NUMBER)) begin \
+      CALL; \
+      test_body_done = 1; \
+    end \
+  end
+
+`OJV_TEST(0, test_us(test_a0, test_a1, test_a2))
+`OJV_TEST(1, test_page_cross())
+`OJV_TEST(2, test_second_page_fault(test_a0))
+`OJV_TEST(3, test_read_error())
+`OJV_TEST(4, test_fof())
+`OJV_TEST(5, test_whole())
+`OJV_TEST(6, test_mask())
+`OJV_TEST(7, test_illegal())
+`OJV_TEST(8, test_noop())
+`OJV_TEST(9, test_store_load(test_a0))
+`OJV_TEST(10, test_ro_store())
+`OJV_TEST(11, test_kill_inflight())
+`OJV_TEST(12, test_kill_arready_low())
+`OJV_TEST(13, test_store_tag_reuse())
+`OJV_TEST(14, test_fence())
+`OJV_TEST(15, test_bresp_error())
+`OJV_TEST(16, test_apb_regs())
+`OJV_TEST(80, test_reg_reset_values())
+`OJV_TEST(81, test_elog_fill(test_a0))
+`OJV_TEST(17, test_random(test_a0, test_a1, test_a2, test_a3))
+`OJV_TEST(18, test_reset_traffic())
+`OJV_TEST(20, test_read_timeout())
+`OJV_TEST(21, test_store_nothing())
+`OJV_TEST(22, test_kill_last_beat())
+`OJV_TEST(23, test_fence_after_killed_miss())
+`OJV_TEST(24, test_store_remap_before_perform())
+`OJV_TEST(25, test_store_trap_partial_load(test_a0))
+`OJV_TEST(26, test_late_fault_after_timeout())
+`OJV_TEST(27, test_kill_meets_completion())
+`OJV_TEST(28, test_checked_load(test_a0))
+`OJV_TEST(60, test_pm_g1_ordered_timeout_next_ar())
+`OJV_TEST(61, test_pm_g2_ordered_kill_reuse())
+`OJV_TEST(62, test_pm_g3_checked_fault_only_active())
+`OJV_TEST(63, test_pm_g5_restore_with_fill())
+`OJV_TEST(64, test_pm_g6_restore_info_cleared())
+`OJV_TEST(65, test_pm_g7_cpl_after_restore_write())
+`OJV_TEST(66, test_pm_g8_killed_restore_reuse())
+`OJV_TEST(67, test_pm_g9_list_beat_in_kill_window())
+`OJV_TEST(68, test_pm_g10_younger_store_no_hold())
+`OJV_TEST(69, test_pm_g11_list_waits_committed_store())
+`OJV_TEST(29, test_strided(test_a0))
+`OJV_TEST(30, test_indexed(test_a0))
+`OJV_TEST(31, test_segment(test_a0))
+`OJV_TEST(32, test_fof_list(test_a0))
+`OJV_TEST(33, test_gather_straddle_fault())
+`OJV_TEST(34, test_kill_last_beat_reuse())
+`OJV_TEST(35, test_seg8_vstart(test_a0))
+`OJV_TEST(36, test_ordered_scatter_dup_gather())
+`OJV_TEST(37, test_gather_trap_vd_is_vs2())
+`OJV_TEST(38, test_contract_violation(test_a0))
+`OJV_TEST(39, test_porta_contention())
+`OJV_TEST(40, test_ordered_gather_no_overtake())
+`OJV_TEST(41, test_ordered_scatter_b_wait())
+`OJV_TEST(42, test_scatter_nothing())
+`OJV_TEST(43, test_ro_scatter())
+`OJV_TEST(44, test_strided_store_remap())
+`OJV_TEST(45, test_random_list(test_a0, test_a1))
+`OJV_TEST(46, test_perf_gather(test_a0, test_a1, test_a2, test_a3))
+`OJV_TEST(47, test_perf_kill(test_a0))
+`OJV_TEST(48, test_ref_model_list())
+`OJV_TEST(49, test_ordered_gather_kill_reuse())
+`OJV_TEST(50, test_gather_fault_with_fill())
+`OJV_TEST(51, test_restore_tag_reuse())
+`OJV_TEST(52, test_restore_kill_reuse())
+`OJV_TEST(53, test_list_load_between_stores())
+`OJV_TEST(54, test_gather_after_held_store())
+`OJV_TEST(70, test_alias_scatter())
+`OJV_TEST(71, test_scatter_dup_bytes())
+`OJV_TEST(72, test_scatter_trap_partial())
+`OJV_TEST(73, test_scatter_kill())
+`OJV_TEST(720, test_ecc_rb(test_a0))
+`OJV_TEST(721, test_read_wdog_bound())
+`OJV_TEST(722, test_write_timeout())
+`OJV_TEST(723, test_ecc_sd())
+`OJV_TEST(724, test_ecc_oi(test_a0))
+`OJV_TEST(725, test_bresp_log())
+`OJV_TEST(726, test_elog_overflow())
+`OJV_TEST(727, test_ce_saturate())
+`OJV_TEST(728, test_random_ecc(test_a0))
+`OJV_TEST(19, test_perf(test_a0, test_a1))
+
+`undef OJV_TEST
 
 // ---------------------------------------------------------------------------
 // Cases from the gather model
