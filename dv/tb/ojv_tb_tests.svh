@@ -2955,7 +2955,7 @@ endtask
 
 // One initial block per test, each waiting for run_test to name it. Verilator
 // inlines a test task into the process that calls it, and one process calling
-// every test became a single coroutine that took gcc most of an hour.
+// every test became a single coroutine that gcc took over half an hour to compile on a loaded machine.
 int test_which = -1;
 int test_a0 = 0;
 int test_a1 = 0;

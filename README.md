@@ -38,10 +38,11 @@ This release performs:
 - whole-register loads and stores (1, 2, 4 and 8 registers) and mask loads and stores;
 - masked and unmasked ops, tail and mask agnostic (all ones) and undisturbed, vstart > 0, misaligned bases and elements, ops crossing a page;
 - precise page faults and access faults from the TLB, and access faults from AXI read errors and the read watchdog, at the lowest active element;
-- SECDED on the read reassembly buffer: single-bit errors corrected, double-bit errors trapped with cause 19 at the lowest active element that uses the bad granule;
+- SECDED (72,64) on every 64-bit granule of the read reassembly buffer, the store data slots and the operand images: single-bit errors corrected and counted per buffer; a double-bit error on a load element trapped with cause 19 at the lowest active element that uses the bad granule (fault-only-first trims); a double-bit error in a scatter's operand image trapped the same way in its check pass; after commit, a store line with a bad data byte, or the elements behind a bad image granule, not sent and logged;
+- a read response watchdog per read ID (an access fault at the line's lowest active element; the late beat only frees the ID) and a write response watchdog (logged; the tracker entry holds its line until the late B);
 - kill by tag with read drain, tag reuse after a kill, and commit gating of stores;
 - load holds behind older stores on overlapping physical ranges (aliases included);
-- the APB register map with the error log and the interrupt for AXI write errors.
+- the APB register map of doc/interface.rst with the identification and configuration registers, both watchdog limits, saturating corrected-error counters per buffer, a four-entry error log of AXI write errors, write timeouts, store-buffer and load double-bit errors (cause, physical line address, AXI ID, drop count and overflow), and the interrupt with its status and enable; the C header `sw/ojv_regs.h` gives the same map.
 
 ## Build and test
 
@@ -55,7 +56,7 @@ runs, in order:
 | --- | --- |
 | `make lint` | Verilator -Wall and slang on the simulation build and on the synthesis build (register-file macros), and the compile-time checks of the C register header |
 | `make elab` | Yosys elaboration of the whole design: no latch, no combinational loop, no undriven or multiply driven net |
-| `make test` | the unit testbenches of agu (contiguous engine), agu_elem (element engine), rtrk, st and coal (coalescer and list fills), then every top-level test of `dv/tests/list.txt` against the reference model, with the performance tests, and one random test on the synthesis build (register-file macros) |
+| `make test` | the unit testbenches of agu (contiguous engine), agu_elem (element engine), rtrk, st, coal (coalescer and list fills) and secded (the codec), then every top-level test of `dv/tests/list.txt` against the reference model, with the performance tests, and one random test on the synthesis build (register-file macros) |
 | `make formal` | bounded SymbiYosys proofs of the read-ID lifecycle, kill drain and load completion at VLEN 128 with four read IDs |
 | `make coverage` | line, branch and cover-point coverage of the RTL over the same runs as `make test` |
 | `make mutants` | the 29 one-line deliberate test bugs of `dv/mutants/table.tsv`, each applied to a copy of the RTL and run against the test that must catch it |
@@ -102,15 +103,17 @@ The synthesized netlist has no placement or wire parasitics, so these slacks are
 
 ## Known issues
 
-- A timed-out read no longer holds the fence, as the Interface specification (Commit, kill and fence) requires, but the testbench's fence checks still wait for its late beat, so `read_timeout`, `late_fault_after_timeout` and `read_wdog_bound` fail on those checks and are listed in `dv/tests/known_issues.txt`. `late_fault_after_timeout` also counts an agnostic fill on the timed-out line as a write from that line.
-- The formal proofs are bounded (depths 12 to 26 at VLEN 128, four read IDs and four tags) and cover only the read tracker and writeback.
+- The formal proofs are bounded (depths 12 to 26 at VLEN 128, four read IDs and four tags) and cover only the read tracker and writeback. Only the `life` and `kill` proofs leave the read watchdog limit free, and no proof covers double-bit errors.
 - Coverage counts Verilator's line and branch points; continuous assignments without `?:` (most of the decode in `ojv_disp`) carry no point, and expression and toggle coverage are not collected.
 - Spike is not served by this machine's package registries, so the Spike co-simulation of the requirements is not built; the nearest served ISS with RVV has not been set up either.
 - Layout has not been run, and the slacks of `make synth` (+116.4 ps worst) come from a netlist without placement or wire parasitics.
 - `s_kill_tag` to `m_cpl_valid` failed by 1.3 ps at WC in one `make synth` run and passed in the next with the same RTL on that path, after two restructurings of the kill filter (from -197.9 ps). Its margin is within the run-to-run variation of the mapping, so it must be watched in layout.
-- The AGU and ord handle poisoned operand-image granules, but `img_rd_bad` is tied to 0 in `ojv_lsu.v` until st decodes its images, so only the agu and agu_elem unit testbenches drive bad granules.
 - A dense strided or segment line that holds more than eight pieces is read once per eight pieces (review row L4), and a strided pass that starts at vstart > 0 spends 10 cycles on vstart x stride. No target covers these cases.
 - wb has one restore slot: while a trapping indexed load restores its destination from `s_disp_vdold`, a second one waits at the head of the completion queue with every completion behind it. The restore reads one old register at a time.
 - The move of the xlat queue logic into `ojv_xlat_pend` was not proved equivalent (eqy left 75 of 1,333 partitions unproved); it rests on the unchanged test results.
 - The formal proofs do not cover the destination restore, and the `bytes` and `progress` proofs cover contiguous lines only.
 - `make ci` has not been timed on a 2-core machine.
+- A write to `CE_*` or to `IRQ_STATUS` [1] in the cycle of a new event keeps that cycle's count (the event wins), and a dropped cause-7 error sets only `IRQ_STATUS` [1], not [2].
+- A B response that never comes leaves its write-tracker entry allocated until reset, and a later write that shares a strobed byte of that line never goes out (decision of the write model, logged as cause 3). A read beat that never comes leaves its ID allocated in the same way, and an ordered gather behind it waits.
+- After a write timeout its store leaves the op table before the late B, so a younger load held by that store may read the line as it was before the write (doc/interface.rst, Ordering).
+- Each top-level test has a number assigned by hand in `run_test`, and nothing checks that two tests do not share one; two such tests would both run in one simulation.
