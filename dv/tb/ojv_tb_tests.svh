@@ -3423,7 +3423,7 @@ function automatic op_t ecc_load_op(int kind);
     op = mk_list(0, mop, (kind == 2) ? 64 : eew, sew, lmul8, nf, 1, 0, $urandom_range(1),
                  $urandom_range(1), $urandom_range(1), base,
                  longint'((nf + 1) * eew / 8 + $urandom_range(40)), 0, 24);
-    d = decode_spec(op);
+    d = decode(op);
     if (d.legal && d.group_regs <= 8 && d.idx_regs <= 8) break;
   end
   op.vl = $urandom_range(1) ? vlmax(8 << op.vtype[4:3], lmul_eighths(op.vtype[2:0])) :
