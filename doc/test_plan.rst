@@ -242,6 +242,48 @@ The reference model gives the outcomes. A line in ``rb_dbe`` is a hardware error
 
 The read watchdog tests ``read_timeout``, ``late_fault_after_timeout`` and ``pm_g1_ordered_timeout_next_ar`` above cover the late beat after a timeout.
 
+Write-model cases
+-----------------
+
+Every case of the write model (see Protocol models, cases W1 to W7) is a directed test at the ports. As the model chapter says, its traces put both writes in one store, and we use two unit-stride stores instead. Each test sets ``IRQ_ENABLE`` to 3, reads the log over APB and pops it, and checks the interrupt. AW and B handshakes are logged with their AWID, so the order of a late B and the next AW of the same line is checked from the port. A slave that writes at AW is played by applying the write to the model memory in the cycle after its AW. W2 and W5 have no test of their own because their sequence is that of W1 and W3, and W7 is ``store_tag_reuse``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it drives and checks
+   * - ``pm_w1_timeout_holds_overlap``
+     - W1 and W2, four rounds. ``WR_WDOG`` is 100. A ``vse64`` S1 writes line A and its B is held 400 cycles, and a ``vse32`` S2 then writes bytes 0 to 31 of A. ``irq`` rises no earlier than 100 cycles after S1's AW and no later than the watchdog bound (133 cycles) plus 4. S2's AW comes after S1's late B, the log holds exactly one entry (cause 3, A, S1's AWID), and memory ends with S2's bytes 0 to 31 and S1's bytes 32 to 63. The AXI model fails any AWID used again before its B.
+   * - ``pm_w3_timeout_b_never``
+     - W3 and W5, three rounds. ``WR_WDOG`` is 100. A ``vse32`` S1 writes bytes 0 to 31 of A, the slave writes them at AW and never returns the B. After S1 is committed a fence must be accepted, no earlier than 100 cycles after the AW. Then a ``vle64`` of A, a ``vse32`` of bytes 32 to 63 and a ``vse64`` of bytes 0 to 7 are dispatched and committed. The load returns S1's bytes, the disjoint store gets its AW and B, and 2,000 cycles later line A has seen exactly two AWs and the log holds only the cause-3 entry of S1. A reset ends each round, and the registers are checked at their reset values after it.
+   * - ``pm_w4_late_error_b``
+     - W4, four rounds. ``WR_WDOG`` is 100. A ``vse64`` S1 writes A, and its B comes 400 cycles later with SLVERR. A second ``vse64`` writes A. Its AW comes after the late B, and the log holds one entry (cause 3, S1's AWID) with no overflow and nothing dropped.
+   * - ``pm_w6_suppressed_line_leaves``
+     - W6, six rounds. A ``vse64`` at LMUL 2 writes lines A and B. After it completes and before its commit, two bits of one granule of the data slot that holds B's data are flipped. After the commit the fence must be accepted within 3,000 cycles, and a ``vle64`` of B then returns B's old bytes. A gets one AW, B none, and the log holds one entry of cause 4 with B's address.
+
+Fence, reset and APB during traffic
+-----------------------------------
+
+The port monitor does not let the fence count a read or write whose response is missing once it is older than the watchdog limit that was in force at its AR or AW. The testbench follows ``RD_WDOG`` and ``WR_WDOG`` from the APB writes it sees, and resets them with the block. A concurrent assertion in the testbench fails any ready or valid output that is high while ``rst_n`` is low (the bound checkers have none at the ports), and another fails ``irq`` when it is high after a reset edge.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it drives and checks
+   * - ``fence_after_timeout``
+     - Six rounds, alternately a ``vle64`` whose R beat never comes under ``RD_WDOG`` of 64 to 164 and a ``vse64`` whose B never comes under the same range of ``WR_WDOG``. The load traps with an access fault at element 0, the store is committed. The fence must then be accepted, no earlier than the limit after the request. Six loads and stores of other lines follow and are checked against the model. The write round logs exactly one entry of cause 3, the read round none. Each round ends with a reset and a check of every register's reset value.
+   * - ``reset_in_flight``
+     - Twelve resets under traffic in four kinds: with at least four reads and two writes outstanding at the AXI port; while a store's data is being read on VRF port B; with a kill in the cycle before reset; and with kill, commit of a completed op, dispatch and fence all raised in the first reset cycle, where they must be ignored. Ops queued during the reset are offered in the first cycle after it, along with a kill of a tag that is not held, a fence, and an APB read of ``ID`` or a write and read back of ``IRQ_ENABLE``. Every third reset the first op is illegal or has vl = 0, so it completes and is committed as early as the core can. The TLB and the memory answer these first requests in 1 to 3 cycles. Every register then reads its reset value, and the traffic after the reset is checked against the model.
+   * - ``reset_errors``
+     - Six rounds. ``IRQ_ENABLE`` is 7 and both limits are set to other values, a store gets two to seven BRESP errors (more than four make the log overflow), ``irq`` rises, and a reset follows in the middle of random traffic. After it the log, its status, ``IRQ_STATUS``, ``IRQ_ENABLE``, the counters and ``irq`` are zero and both limits are 0x1000. The error lines lie outside the pages of the random ops.
+   * - ``reset_ecc_state``
+     - Four rounds. Single errors in every reassembly and data-slot write make ``CE_RB`` and ``CE_SD`` count, a write whose B never comes times out under ``WR_WDOG`` = 100 and raises ``irq``, and a reset follows in mid-traffic. The counters, the log and ``irq`` are then clear and ``WR_WDOG`` is 0x1000.
+   * - ``apb_during_traffic``
+     - 600 random ops of the built kinds under backpressure and kills, with APB accesses every 0 to 6 cycles while they run: writes of ``RD_WDOG`` and ``WR_WDOG`` (0, or 0x400 to 0xFFFF, with random upper bits), ``IRQ_ENABLE``, ``IRQ_STATUS``, the three ``CE_*`` clears and ``ELOG_POP`` on the empty log, reads of every listed register but ``ELOG_POP`` against the values the test keeps, and reads and writes of unlisted word addresses, which must set ``pslverr`` and read 0. No op logs an error, so status, log and counters read 0 and ``irq`` stays low. Completions, registers and memory are checked against the model.
+
 Planned
 -------
 

@@ -2631,6 +2631,15 @@ task automatic run_test(string name);
     "elog_overflow": which = 726;
     "ce_saturate": which = 727;
     "random_ecc": {which, arg0} = {32'd728, 32'd1500};
+    "pm_w1_timeout_holds_overlap": which = 730;
+    "pm_w3_timeout_b_never": which = 731;
+    "pm_w4_late_error_b": which = 732;
+    "pm_w6_suppressed_line_leaves": which = 733;
+    "fence_after_timeout": which = 734;
+    "reset_in_flight": which = 735;
+    "reset_errors": which = 736;
+    "reset_ecc_state": which = 737;
+    "apb_during_traffic": which = 738;
     default: fail($sformatf("unknown test %s", name));
   endcase
   case (which)
@@ -2709,6 +2718,15 @@ task automatic run_test(string name);
     726: test_elog_overflow();
     727: test_ce_saturate();
     728: test_random_ecc(arg0);
+    730: test_pm_w1_timeout_holds_overlap();
+    731: test_pm_w3_timeout_b_never();
+    732: test_pm_w4_late_error_b();
+    733: test_pm_w6_suppressed_line_leaves();
+    734: test_fence_after_timeout();
+    735: test_reset_in_flight();
+    736: test_reset_errors();
+    737: test_reset_ecc_state();
+    738: test_apb_during_traffic();
     default: test_perf(arg0, arg1);
   endcase
   drain();

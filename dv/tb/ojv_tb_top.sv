@@ -1077,7 +1077,8 @@ module ojv_tb_top;
            ));
     if (s_fence_valid && s_fence_ready) begin
       fence_accept_at = now;
-      if (tlb_busy || rd_left > 0 || m_axi_arvalid || wr_left > 0 || m_axi_awvalid || m_axi_wvalid)
+      if (tlb_busy || rd_left > wd_rd_expired() || m_axi_arvalid || wr_left > wd_wr_expired() ||
+          m_axi_awvalid || m_axi_wvalid)
         fail($sformatf(
              "fence: accepted with TLB %0d, reads %0d, writes %0d outstanding (tlb %0d ar %0d aw %0d w %0d valid)",
              tlb_left,
@@ -1131,6 +1132,7 @@ module ojv_tb_top;
       last_progress = now;
     end else if (in_reset_seq) begin
       core_reset();
+      drive_in_reset();
     end else begin
       check_core_contract();
       port_monitor();
@@ -1276,6 +1278,7 @@ module ojv_tb_top;
 
   `include "ojv_tb_ecc.svh"
   `include "ojv_tb_tests.svh"
+  `include "ojv_tb_write_reset.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection
