@@ -138,6 +138,11 @@ package ojv_ref_pkg;
   // Store bytes committed and not yet written over AXI, oldest first
   pend_t pending[longint unsigned][$];
 
+  // Positions in pending[pa] where the next write of pa may start, ascending,
+  // when that is not just the head. Two elements of one store can give a byte
+  // the same value, and a write of that value may be either of them.
+  int pend_reach[longint unsigned][$];
+
   // SECDED error plans of the reference model. A line in rb_dbe has a double
   // error in the granules set in its byte, in every beat of it that the
   // reassembly buffer takes. The image poison applies to the check pass of the
@@ -147,11 +152,6 @@ package ojv_ref_pkg;
   bit img_poison_on = 0;
   bit [7:0] img_poison_mask = 0;
   bit [7:0] img_poison_idx[8];
-
-  // Positions in pending[pa] where the next write of pa may start, ascending,
-  // when that is not just the head. Two elements of one store can give a byte
-  // the same value, and a write of that value may be either of them.
-  int pend_reach[longint unsigned][$];
 
   // Model functions live in a class so that Verilator compiles each once
   class ojv_ref;

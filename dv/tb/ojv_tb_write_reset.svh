@@ -652,11 +652,13 @@ task automatic test_reset_in_flight();
         u_axi.rd_max_latency = 200;
         u_axi.wr_min_latency = 80;
         u_axi.wr_max_latency = 200;
-        // LMUL-8 loads on two groups of their own, so they need no old values
+        // Each store ahead of two LMUL-8 loads, which have groups of their own
+        // and need no old values. Commit is in order, so a store behind the
+        // loads would only perform after their reads.
         for (int r = 8; r < 16; r++) set_arch(r, random_vreg());
         for (int n = 0; n < 12; n++)
         push(mk_op(
-             n % 3 == 2,
+             n % 3 == 0,
              UMOP_NORMAL,
              64,
              64,
@@ -669,7 +671,7 @@ task automatic test_reset_in_flight();
              region_addr(
                  PAGE * (1 + n) + 64 * $urandom_range(50)
              ),
-             (n % 3 == 2) ? 8 : 16 + 8 * (n % 3)
+             (n % 3 == 0) ? 8 : 8 + 8 * (n % 3)
              ));
         while (port_rd_out < 4 || port_wr_out < 2) begin
           @(posedge clk);
