@@ -262,6 +262,8 @@ Every case of the write model (see Protocol models, cases W1 to W7) is a directe
    * - ``pm_w6_suppressed_line_leaves``
      - W6, six rounds. A ``vse64`` at LMUL 2 writes lines A and B. After it completes and before its commit, two bits of one granule of the data slot that holds B's data are flipped. After the commit the fence must be accepted within 3,000 cycles, and a ``vle64`` of B then returns B's old bytes. A gets one AW, B none, and the log holds one entry of cause 4 with B's address.
 
+The four tests need the write watchdog, and ``pm_w6_suppressed_line_leaves`` also SECDED on the store data slots, so they are known issues on an RTL without them. On an RTL with both they pass.
+
 Fence, reset and APB during traffic
 -----------------------------------
 
@@ -283,6 +285,8 @@ The port monitor does not let the fence count a read or write whose response is 
      - Four rounds. Single errors in every reassembly and data-slot write make ``CE_RB`` and ``CE_SD`` count, a write whose B never comes times out under ``WR_WDOG`` = 100 and raises ``irq``, and a reset follows in mid-traffic. The counters, the log and ``irq`` are then clear and ``WR_WDOG`` is 0x1000.
    * - ``apb_during_traffic``
      - 600 random ops of the built kinds under backpressure and kills, with APB accesses every 0 to 6 cycles while they run: writes of ``RD_WDOG`` and ``WR_WDOG`` (0, or 0x400 to 0xFFFF, with random upper bits), ``IRQ_ENABLE``, ``IRQ_STATUS``, the three ``CE_*`` clears and ``ELOG_POP`` on the empty log, reads of every listed register but ``ELOG_POP`` against the values the test keeps, and reads and writes of unlisted word addresses, which must set ``pslverr`` and read 0. No op logs an error, so status, log and counters read 0 and ``irq`` stays low. Completions, registers and memory are checked against the model.
+
+``reset_in_flight``, ``reset_errors`` and ``apb_during_traffic`` pass on the RTL without watchdogs and SECDED. ``fence_after_timeout`` needs both watchdogs and ``reset_ecc_state`` needs SECDED on both buffers and the write watchdog, so both are known issues until those are in.
 
 Planned
 -------
