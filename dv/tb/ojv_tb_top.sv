@@ -1195,6 +1195,10 @@ module ojv_tb_top;
 
   task automatic final_checks();
     int mismatches = 0;
+
+    // The fence does not wait for a read or write that has timed out, so its
+    // late response is waited for here
+    for (int waited = 0; !u_axi.idle() && waited < 5000; waited++) @(posedge clk);
     if (!u_axi.idle()) fail("end: AXI reads or writes still outstanding after the fence");
     if (u_tlb.requests.size() != 0) fail("end: TLB requests outstanding after the fence");
     foreach (pending[pa]) begin
