@@ -59,12 +59,16 @@ package ojv_ref_pkg;
 
   // One byte a committed store still owes AXI. A store whose elements write one
   // byte several times owes every value in element order; writes may skip the
-  // earlier ones (merged in one line) but never the last.
+  // earlier ones (merged in one line) but never the last. Two elements or two
+  // stores may carry one value, so a write can match several entries; maybe
+  // marks every entry the byte may hold now, and the byte is done once the
+  // last entry may be held.
   typedef struct {
     byte unsigned value;
     longint unsigned committed_at;
     int seq;
     bit last;
+    bit maybe;
   } pend_t;
 
   // Micro-op as the core dispatches it
@@ -137,11 +141,6 @@ package ojv_ref_pkg;
 
   // Store bytes committed and not yet written over AXI, oldest first
   pend_t pending[longint unsigned][$];
-
-  // Positions in pending[pa] where the next write of pa may start, ascending,
-  // when that is not just the head. Two elements of one store can give a byte
-  // the same value, and a write of that value may be either of them.
-  int pend_reach[longint unsigned][$];
 
   // SECDED error plans of the reference model. A line in rb_dbe has a double
   // error in the granules set in its byte, in every beat of it that the
@@ -581,9 +580,65 @@ package ojv_ref_pkg;
           p.committed_at = now;
           p.seq = seq;
           p.last = k == image[a].size() - 1;
+          p.maybe = 0;
           pending[a].push_back(p);
         end
       end
+    endfunction
+
+    // AXI write of value v to byte pa at time at. Owed values may be skipped
+    // up to the last one of each store, which must be written, so the write
+    // can stand for any equal value that a possible position reaches without
+    // passing a store's last value. Returns "" or the error.
+    static function string take_write(longint unsigned pa, byte unsigned v, longint unsigned at);
+      bit fresh = 1;
+      bit reach;
+      bit early = 0;
+      bit hit[$];
+      int hits = 0;
+      int expect_at = -1;
+      if (!pending.exists(pa) || pending[pa].size() == 0)
+        return $sformatf(
+            "strobe on byte %h that no committed store still has to write (data %02h)", pa, v
+        );
+      foreach (pending[pa][j]) if (pending[pa][j].maybe) fresh = 0;
+      reach = fresh;
+      foreach (pending[pa][j]) begin
+        bit take = reach && pending[pa][j].value == v;
+        if (reach && expect_at < 0) expect_at = j;
+        if (take && pending[pa][j].committed_at >= at) begin
+          take  = 0;
+          early = 1;
+        end
+        hit.push_back(take);
+        hits += int'(take);
+        reach = (reach && !pending[pa][j].last) || pending[pa][j].maybe;
+      end
+      if (hits == 0) begin
+        if (early) return $sformatf("byte %h written before its store committed", pa);
+        if (expect_at < 0)
+          return $sformatf(
+              "strobe on byte %h that no committed store still has to write (data %02h)", pa, v
+          );
+        return $sformatf(
+            "byte %h written with %02h, expected %02h (store seq %0d)",
+            pa,
+            v,
+            pending[pa][expect_at].value,
+            pending[pa][expect_at].seq
+        );
+      end
+      foreach (hit[j]) pending[pa][j].maybe = hit[j];
+      while (!pending[pa][0].maybe) void'(pending[pa].pop_front());
+      return "";
+    endfunction
+
+    // Whether a store has yet to write its last value of byte pa
+    static function bit owes(longint unsigned pa, output byte unsigned value);
+      value = 0;
+      if (!pending.exists(pa) || pending[pa].size() == 0) return 0;
+      value = pending[pa][$].value;
+      return !pending[pa][$].maybe;
     endfunction
 
     // Bytes a load op may write: group bytes from vstart on (for the VRF monitor)
@@ -683,6 +738,14 @@ package ojv_ref_pkg;
     return ojv_ref::is_prestart(op, d, r, k);
   endfunction
 
+  function automatic string take_write(longint unsigned pa, byte unsigned v, longint unsigned at);
+    return ojv_ref::take_write(pa, v, at);
+  endfunction
+
+  function automatic bit owes(longint unsigned pa, output byte unsigned value);
+    return ojv_ref::owes(pa, value);
+  endfunction
+
   // Test-side op builders and memory map
   localparam longint unsigned REGION_VA = 64'h0000_0000_4000_0000;
   localparam longint unsigned REGION_PPN = 64'h0000_0000_0008_0000;
@@ -750,7 +813,7 @@ package ojv_ref_pkg;
     static function int vlmax(int sew, int lmul8);
       return lmul8 * 64 / sew;
     endfunction
-    // Random contiguous op, sometimes turned into an illegal or list op
+    // Random op drawn from the kinds this release performs, plus some illegal ones
     static function op_t random_op(longint unsigned region, int region_bytes, int illegal_percent);
       op_t op;
       int kind = $urandom_range(99);
@@ -843,7 +906,7 @@ package ojv_ref_pkg;
       endcase
       op.base = base;
 
-      // Illegal encodings and list ops with random operands
+      // Illegal encodings and unbuilt kinds
       if ($urandom_range(99) < illegal_percent) begin
         case ($urandom_range(
             7
@@ -865,6 +928,14 @@ package ojv_ref_pkg;
           end
         endcase
         op.stride = {$urandom(), $urandom()};
+
+        // A changed encoding can be a legal op with a larger group, which
+        // must still fit in the architectural block of its destination
+        d = decode(op);
+        if (d.legal && op.avd % 8 + d.group_regs > 8) begin
+          op.avd = op.avd & ~7;
+          if (!op.vm && !op.store && op.avd == 0) op.avd = 8;
+        end
       end
       return op;
     endfunction

@@ -76,7 +76,7 @@ runs, in order:
 | --- | --- | --- | --- |
 | LMUL-8 `vle64` stream, line-aligned base | 0.9 lines/cycle | 0.913 | `make test` (`perf_vle64_aligned`) |
 | LMUL-8 `vle64` stream, base 64m + 8 | 0.9 lines/cycle | 0.927 | `make test` (`perf_vle64_misaligned`) |
-| LMUL-8 `vse64` stream, line-aligned base | 0.9 lines/cycle | 0.961 | `make test` (`perf_vse64_aligned`) |
+| LMUL-8 `vse64` stream, line-aligned base | 0.9 lines/cycle | 0.948 | `make test` (`perf_vse64_aligned`) |
 | LMUL-8 `vse64` stream, base 64m + 8 | 0.9 lines/cycle | 0.977 | `make test` (`perf_vse64_misaligned`) |
 | Kill with 64 reads outstanding to the next accepted op (unit-stride loads) | 6 cycles | 1 | `make test` (`perf_kill_64_reads`) |
 | Kill with 64 reads outstanding from one gather to the next accepted op | 6 cycles | 1 | `make test` (`perf_kill_64_reads_gather`) |
@@ -101,14 +101,12 @@ The synthesized netlist has no placement or wire parasitics, so these slacks are
 
 ## Known issues
 
-- The read watchdog, the write watchdog and SECDED on the reassembly and store buffers are not built. The tests `read_timeout` and `late_fault_after_timeout` fail for this reason and are listed in `dv/tests/known_issues.txt`, and `pm_g1_ordered_timeout_next_ar` needs the read watchdog as well. The corrected-error counters and the four-source error log are built in `ojv_regs`, but only the write tracker reports to them so far (without its entry number, so `elog_write_id` is listed in `dv/tests/known_issues.txt`), and the other sources and counts are tied to 0 at the top.
-- Seed 30 of `random` and `random_faults`, which the suite does not run, fails in the testbench: the random generator turns a two-register whole-register store at v30 into a strided segment store of four registers, whose group runs past v31 into another renamed block. The design reads the registers the op names. Seeds 1 to 29 of both pass.
+- The read watchdog and SECDED on the reassembly buffer are not built. The tests `read_timeout` and `late_fault_after_timeout` fail for this reason and are listed in `dv/tests/known_issues.txt`, and `pm_g1_ordered_timeout_next_ar` needs the read watchdog as well. The corrected-error counters and the four-source error log are built in `ojv_regs`. The write tracker, the store assembly and the AGU report to the log and `ojv_st` counts the slot and image corrections, but wb's report and the reassembly-buffer count are tied to 0 at the top.
 - The formal proofs are bounded (depths 12 to 26 at VLEN 128, four read IDs and four tags) and cover only the read tracker and writeback.
 - Coverage counts Verilator's line and branch points; continuous assignments without `?:` (most of the decode in `ojv_disp`) carry no point, and expression and toggle coverage are not collected.
 - Spike is not served by this machine's package registries, so the Spike co-simulation of the requirements is not built; the nearest served ISS with RVV has not been set up either.
 - Layout has not been run, and the slacks of `make synth` (+116.4 ps worst) come from a netlist without placement or wire parasitics.
 - `s_kill_tag` to `m_cpl_valid` failed by 1.3 ps at WC in one `make synth` run and passed in the next with the same RTL on that path, after two restructurings of the kill filter (from -197.9 ps). Its margin is within the run-to-run variation of the mapping, so it must be watched in layout.
-- `ojv_agu_elem.v` is about 1,000 lines, over the team's split size of about 600.
 - The AGU and ord handle poisoned operand-image granules, but `img_rd_bad` is tied to 0 in `ojv_lsu.v` until st decodes its images, so only the agu and agu_elem unit testbenches drive bad granules.
 - A dense strided or segment line that holds more than eight pieces is read once per eight pieces (review row L4), and a strided pass that starts at vstart > 0 spends 10 cycles on vstart x stride. No target covers these cases.
 - wb has one restore slot: while a trapping indexed load restores its destination from `s_disp_vdold`, a second one waits at the head of the completion queue with every completion behind it. The restore reads one old register at a time.
