@@ -248,7 +248,9 @@ The reference model gives the outcomes. A line in ``rb_dbe`` is a hardware error
    * - ``random_ecc``
      - 1,500 random ops of every built kind under backpressure, held responses and kills, with single errors at a rate of 3% of the writes of every array, double errors on five read lines, read errors and write errors. Completions, registers and memory against the model; the counters no higher than the corrected granules (discarded beats and killed stores are not read) and every log entry traced to an injected error.
 
-The read watchdog tests ``read_timeout``, ``late_fault_after_timeout`` and ``pm_g1_ordered_timeout_next_ar`` above cover the late beat after a timeout.
+The read watchdog tests ``read_timeout``, ``late_fault_after_timeout`` and ``pm_g1_ordered_timeout_next_ar`` above cover the late beat after a timeout. These tests were run on the designers' branches before they were merged. On the reassembly-buffer branch ``read_wdog_bound``, ``read_timeout``, ``late_fault_after_timeout`` and ``pm_g1_ordered_timeout_next_ar`` pass, and the ``ecc_rb_*`` tests see corrected data but stop at the first ``CE_RB`` check because that branch does not count. On the store-buffer branch ``ecc_sd``, ``ecc_oi_mask``, ``ecc_oi_scatter`` and ``write_timeout`` pass. No build held all four error branches together, so ``ce_saturate`` and ``random_ecc`` have not passed yet, and each test is a known issue until its parts are merged.
+
+Because a timed-out read or write no longer holds the fence, the fence check of the testbench counts a request only while it is younger than the watchdog limit it was issued under (any age when that limit is 0), and ``drain`` waits for the late responses before the final checks.
 
 Write-model cases
 -----------------
@@ -275,7 +277,7 @@ The four tests need the write watchdog, and ``pm_w6_suppressed_line_leaves`` als
 Fence, reset and APB during traffic
 -----------------------------------
 
-The port monitor does not let the fence count a read or write whose response is missing once it is older than the watchdog limit that was in force at its AR or AW. The testbench follows ``RD_WDOG`` and ``WR_WDOG`` from the APB writes it sees, and resets them with the block. A concurrent assertion in the testbench fails any ready or valid output that is high while ``rst_n`` is low (the bound checkers have none at the ports), and another fails ``irq`` when it is high after a reset edge.
+The fence check of the testbench lets go of timed-out requests as described above. Tests whose response never comes end with a reset, because ``drain`` waits for every response. A concurrent assertion in the testbench fails any ready or valid output that is high while ``rst_n`` is low (the bound checkers have none at the ports), and another fails ``irq`` when it is high after a reset edge.
 
 .. list-table::
    :header-rows: 1

@@ -1,78 +1,17 @@
 // Write-model cases, resets in mid-traffic and APB accesses during traffic
 
-// ---------------------------------------------------------------------------
-// Watchdog limits and port responses past them
-// ---------------------------------------------------------------------------
 localparam int WDOG_RESET = 32'h1000;
 localparam int AXI_IDS = 64;
 localparam int NEVER = 1 << 30;
 
-longint unsigned wd_cycle = 0;
-int wd_rd_limit = WDOG_RESET;
-int wd_wr_limit = WDOG_RESET;
-bit wd_rd_busy[AXI_IDS];
-bit wd_wr_busy[AXI_IDS];
-longint unsigned wd_rd_at[AXI_IDS];
-longint unsigned wd_wr_at[AXI_IDS];
-int wd_rd_lim[AXI_IDS];
-int wd_wr_lim[AXI_IDS];
-bit wd_in_reset_reg = 0;
-
-// The limits follow the APB writes, and each request keeps the limit of its issue
-always @(posedge clk) begin
-  wd_cycle++;
-  wd_in_reset_reg <= !rst_n;
-  if (!rst_n) begin
-    wd_rd_limit = WDOG_RESET;
-    wd_wr_limit = WDOG_RESET;
-    foreach (wd_rd_busy[i]) wd_rd_busy[i] = 0;
-    foreach (wd_wr_busy[i]) wd_wr_busy[i] = 0;
-  end else begin
-    if (s_apb_psel && s_apb_penable && s_apb_pready && s_apb_pwrite && !s_apb_pslverr) begin
-      if (s_apb_paddr == REG_RD_WDOG) wd_rd_limit = int'(s_apb_pwdata[15:0]);
-      if (s_apb_paddr == REG_WR_WDOG) wd_wr_limit = int'(s_apb_pwdata[15:0]);
-    end
-    if (m_axi_rvalid && m_axi_rready) wd_rd_busy[m_axi_rid] = 0;
-    if (m_axi_bvalid && m_axi_bready) wd_wr_busy[m_axi_bid] = 0;
-    if (m_axi_arvalid && m_axi_arready) begin
-      wd_rd_busy[m_axi_arid] = 1;
-      wd_rd_at[m_axi_arid]   = wd_cycle;
-      wd_rd_lim[m_axi_arid]  = wd_rd_limit;
-    end
-    if (m_axi_awvalid && m_axi_awready) begin
-      wd_wr_busy[m_axi_awid] = 1;
-      wd_wr_at[m_axi_awid]   = wd_cycle;
-      wd_wr_lim[m_axi_awid]  = wd_wr_limit;
-    end
-  end
-end
-
-// Reads and writes without a response that may have timed out by now. The
-// fence does not wait for them. A response in this cycle is not counted,
-// because the port monitor has already taken it off.
-function automatic int wd_rd_expired();
-  int count = 0;
-  for (int i = 0; i < AXI_IDS; i++) begin
-    if (!wd_rd_busy[i] || wd_rd_lim[i] == 0) continue;
-    if (m_axi_rvalid && m_axi_rready && m_axi_rid == 6'(i)) continue;
-    if (wd_cycle >= wd_rd_at[i] + longint'(wd_rd_lim[i])) count++;
-  end
-  return count;
-endfunction
-
-function automatic int wd_wr_expired();
-  int count = 0;
-  for (int i = 0; i < AXI_IDS; i++) begin
-    if (!wd_wr_busy[i] || wd_wr_lim[i] == 0) continue;
-    if (m_axi_bvalid && m_axi_bready && m_axi_bid == 6'(i)) continue;
-    if (wd_cycle >= wd_wr_at[i] + longint'(wd_wr_lim[i])) count++;
-  end
-  return count;
-endfunction
-
 // ---------------------------------------------------------------------------
 // Ports in reset
 // ---------------------------------------------------------------------------
+
+// Set by every reset edge, for the interrupt check of the next one
+bit reset_seen_reg = 0;
+always @(posedge clk) reset_seen_reg <= !rst_n;
+
 a_reset_ports_quiet :
 assert property (@(posedge clk) !rst_n |-> !(s_disp_ready || s_fence_ready || m_axi_rready ||
                                              m_axi_bready || s_apb_pready || m_cpl_valid ||
@@ -98,7 +37,7 @@ else
        ));
 
 a_reset_irq_low :
-assert property (@(posedge clk) !rst_n && wd_in_reset_reg |-> !irq)
+assert property (@(posedge clk) !rst_n && reset_seen_reg |-> !irq)
 else fail("reset: irq high after a reset edge");
 
 // Inputs driven in the first cycle of a reset, which the block must ignore
@@ -519,7 +458,7 @@ task automatic test_fence_after_timeout();
       for (int waited = 0; issued_at == 0; waited++) begin
         @(posedge clk);
         for (int i = 0; i < AXI_IDS; i++)
-        if (wd_rd_busy[i] && u_axi.reads[i].busy && u_axi.reads[i].line == line) begin
+        if (rd_busy[i] && u_axi.reads[i].busy && u_axi.reads[i].line == line) begin
           issued_at = now;
           id = i;
         end
