@@ -2943,6 +2943,15 @@ task automatic run_test(string name);
     "elog_overflow": which = 726;
     "ce_saturate": which = 727;
     "random_ecc": {which, arg0} = {32'd728, 32'd1500};
+    "pm_w1_timeout_holds_overlap": which = 730;
+    "pm_w3_timeout_b_never": which = 731;
+    "pm_w4_late_error_b": which = 732;
+    "pm_w6_suppressed_line_leaves": which = 733;
+    "fence_after_timeout": which = 734;
+    "reset_in_flight": which = 735;
+    "reset_errors": which = 736;
+    "reset_ecc_state": which = 737;
+    "apb_during_traffic": which = 738;
     default: fail($sformatf("unknown test %s", name));
   endcase
   test_which = which;
@@ -3052,6 +3061,15 @@ bit test_body_done = 0;
 `OJV_TEST(726, test_elog_overflow())
 `OJV_TEST(727, test_ce_saturate())
 `OJV_TEST(728, test_random_ecc(test_a0))
+`OJV_TEST(730, test_pm_w1_timeout_holds_overlap())
+`OJV_TEST(731, test_pm_w3_timeout_b_never())
+`OJV_TEST(732, test_pm_w4_late_error_b())
+`OJV_TEST(733, test_pm_w6_suppressed_line_leaves())
+`OJV_TEST(734, test_fence_after_timeout())
+`OJV_TEST(735, test_reset_in_flight())
+`OJV_TEST(736, test_reset_errors())
+`OJV_TEST(737, test_reset_ecc_state())
+`OJV_TEST(738, test_apb_during_traffic())
 `OJV_TEST(19, test_perf(test_a0, test_a1))
 
 `undef OJV_TEST

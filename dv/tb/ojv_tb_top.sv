@@ -1193,6 +1193,7 @@ module ojv_tb_top;
       last_progress = now;
     end else if (in_reset_seq) begin
       core_reset();
+      drive_in_reset();
     end else begin
       check_core_contract();
       port_monitor();
@@ -1340,6 +1341,7 @@ module ojv_tb_top;
 
   `include "ojv_tb_ecc.svh"
   `include "ojv_tb_tests.svh"
+  `include "ojv_tb_write_reset.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection
