@@ -394,7 +394,7 @@ package ojv_ref_pkg;
       if (d.noop) return c;
       e = find_fault(op, d, mask, idx, causes);
       if (op.store && img_poison_on && (d.strided || d.indexed)) begin
-        int p = poison_elem(op, d);
+        int p = poison_elem(op, d, mask);
         if (p >= 0 && (e < 0 || p < e)) begin
           e = p;
           causes = 1 << CAUSE_HW_ERROR;
@@ -412,14 +412,15 @@ package ojv_ref_pkg;
       return c;
     endfunction
 
-    // Lowest element from vstart to evl whose mask bit or index lies in a
-    // poisoned image granule, active or not; -1 when none
-    static function int poison_elem(op_t op, dec_t d);
+    // Lowest element from vstart to evl whose mask bit lies in a poisoned
+    // image granule (active or not), or that is active and whose index lies in
+    // one; -1 when none
+    static function int poison_elem(op_t op, dec_t d, vreg_t mask);
       for (int i = op.vstart; i < d.evl; i++) begin
         if (!op.vm && img_poison_mask[i/64]) return i;
         if (d.indexed) begin
           int pos = i * d.ibytes;
-          if (img_poison_idx[pos/VLENB][(pos%VLENB)/8]) return i;
+          if (img_poison_idx[pos/VLENB][(pos%VLENB)/8] && elem_active(op, d, mask, i)) return i;
         end
       end
       return -1;
