@@ -49,6 +49,8 @@ module ojv_tb_axi (
   int wr_min_latency = 20;
   int wr_max_latency = 20;
   int hold_percent = 0;
+  // An error B may still leave its data in memory
+  bit err_writes_land = 0;
   int hold_min = 200;
   int hold_max = 600;
   bit trace = 0;
@@ -148,7 +150,7 @@ module ojv_tb_axi (
   // Writes the memory has taken are completed, so a reset loses only what was never sent
   function automatic void reset_state();
     foreach (writes[i]) begin
-      if (writes[i].busy && writes[i].resp == 0) begin
+      if (writes[i].busy && (writes[i].resp == 0 || err_writes_land)) begin
         bit [511:0] data = axi_rd_line(writes[i].line);
         for (int k = 0; k < 64; k++) if (writes[i].strb[k]) data[k*8+:8] = writes[i].data[k*8+:8];
         axi_mem[writes[i].line] = data;
@@ -218,7 +220,7 @@ module ojv_tb_axi (
       end
       if (bvalid && bready) begin
         automatic wr_t w = writes[bid];
-        if (w.resp == 0) begin
+        if (w.resp == 0 || err_writes_land) begin
           automatic bit [511:0] data = axi_rd_line(w.line);
           for (int k = 0; k < 64; k++) if (w.strb[k]) data[k*8+:8] = w.data[k*8+:8];
           axi_mem[w.line] = data;

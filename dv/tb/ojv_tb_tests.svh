@@ -4363,6 +4363,10 @@ task automatic test_random_ecc(int ops);
   end
   u_axi.hold_percent = 2;
   kill_per_mille = 10;
+
+  // Random loads can read the write-error line after a store to it, and the
+  // model expects the stored bytes, so memory takes the data of an error B
+  u_axi.err_writes_land = 1;
   for (int n = 0; n < ops; n++) push(random_op(REGION_VA, REGION_PAGES * PAGE, 4));
   wait_ops_done();
   drain();
@@ -4371,9 +4375,19 @@ task automatic test_random_ecc(int ops);
   info($sformatf("corrected RB %0d of %0d, SD %0d of %0d, OI %0d of %0d; log%s, %0d dropped", rb,
                  inj_sbe_granules[ECC_RB], sd, inj_sbe_granules[ECC_SD], oi,
                  inj_sbe_granules[ECC_OI], elog_str(entries), dropped));
-  if (rb > inj_sbe_granules[ECC_RB] || sd > inj_sbe_granules[ECC_SD] ||
-      oi > inj_sbe_granules[ECC_OI])
-    fail("a CE counter is above the number of corrected granules injected");
+
+  // A reassembly slot is read once per beat. A data slot is read once per line
+  // that takes a byte of it, so at most VLENB times, and an image once per
+  // pass, so at most twice (check and perform).
+  if (rb > inj_sbe_granules[ECC_RB])
+    fail($sformatf("CE_RB = %0d, above the %0d corrected granules injected", rb,
+                   inj_sbe_granules[ECC_RB]));
+  if (sd > VLENB * inj_sbe_granules[ECC_SD])
+    fail($sformatf("CE_SD = %0d, above %0d reads of the %0d granules injected", sd, VLENB,
+                   inj_sbe_granules[ECC_SD]));
+  if (oi > 2 * inj_sbe_granules[ECC_OI])
+    fail($sformatf("CE_OI = %0d, above two reads of the %0d granules injected", oi,
+                   inj_sbe_granules[ECC_OI]));
   if (inj_sbe_granules[ECC_RB] > 20 && rb == 0) fail("CE_RB stayed 0");
   foreach (entries[k]) begin
     bit ok = 0;
@@ -4384,4 +4398,5 @@ task automatic test_random_ecc(int ops);
   inj_clear();
   rb_dbe.delete();
   rd_err.delete();
+  u_axi.err_writes_land = 0;
 endtask
