@@ -392,7 +392,10 @@ module ojv_agu_elem_walk #(
       (head_rec[`OJV_OP_NF] == 3'd1) ? 2'd1 : 2'd0;
   assign load_vstart = head_rec[`OJV_OP_VSTART];
   assign load_vsa = load_vstart & ~((10'd1 << load_spc_log) - 10'd1);
-  assign load_last_bytes = head_lim_less[LOGB+IR_W-1:0] << head_rec[`OJV_OP_IEEW];
+  // A pass with limit 0 (a store trapped at element 0) reads no index ahead;
+  // lim - 1 would wrap and send the read-ahead past the op's own images
+  assign load_last_bytes = (head_lim == {ELEM_W{1'b0}}) ? {(LOGB + IR_W) {1'b0}} :
+      head_lim_less[LOGB+IR_W-1:0] << head_rec[`OJV_OP_IEEW];
   assign load_first_ir = first_ir(load_vstart, head_rec[`OJV_OP_IEEW]);
 
   // Next state
