@@ -105,7 +105,7 @@ The synthesized netlist has no placement and therefore no wire load, and its res
 Results
 -------
 
-``make synth`` was run five times. The first three ran on the RTL before the element engine landed: first as the flow was set up, then after each of two changes to the kill filter of the completion output. The fourth ran on the RTL with the element engine, the coalescer and the list fills, before the list-store logic of ``ojv_ord``, ``ojv_xlat`` and the page list landed. The fifth ran on the RTL of this release. The first three took 14 to 19 minutes; the last two took about 35 minutes each, most of it in ABC.
+``make synth`` was run seven times. The first three ran on the RTL before the element engine landed: first as the flow was set up, then after each of two changes to the kill filter of the completion output. The fourth ran on the RTL with the element engine, the coalescer and the list fills, before the list-store logic of ``ojv_ord``, ``ojv_xlat`` and the page list landed. The fifth ran on the RTL with the list-store logic, and a sixth run of that same RTL gave the same figures. The seventh ran on the RTL of this release with SECDED on the three arrays, both watchdogs and the complete register map, before one last change that adds a compare with zero to the index read-ahead limit of ``ojv_agu_elem_walk``. The first three took 14 to 19 minutes, the fourth to sixth about 35 minutes each and the seventh about 50 minutes on a loaded machine, most of it in ABC.
 
 .. list-table::
    :header-rows: 1
@@ -115,6 +115,7 @@ Results
      - After the cover set
      - After the offer filter
      - With the element engine
+     - With list stores
      - This release
    * - Cells, macros included
      - 223,336
@@ -122,28 +123,33 @@ Results
      - 225,859
      - 472,486
      - 478,157
+     - 515,172
    * - Macros (``fakeregfile_64x64``)
      - 26
      - 26
      - 26
      - 29
      - 29 and 8 ``fakeregfile_128x64``
+     - 33 and 8 ``fakeregfile_128x64``
    * - Area of cells and macros
      - 35,551 µm²
      - 35,937 µm²
      - 35,849 µm²
      - 65,304 µm²
      - 68,473 µm²
+     - 74,851 µm²
    * - WNS at WC
      - -197.9 ps
      - -105.9 ps
      - -1.3 ps
      - 0 (worst slack +36.8 ps)
      - 0 (worst slack +116.4 ps)
+     - 0 (worst slack +74.7 ps)
    * - TNS at WC
      - -197.9 ps
      - -4,783.9 ps
      - -1.3 ps
+     - 0
      - 0
      - 0
    * - Failing endpoints at WC
@@ -152,32 +158,36 @@ Results
      - 1
      - 0
      - 0
+     - 0
    * - Worst slack of paths from ``rst_n`` at WC
      - +262.3 ps
      - +147.3 ps
      - +484.7 ps
      - +13.5 ps
      - +228.1 ps
+     - +154.0 ps
    * - Worst register-to-register slack at WC
      - +647.3 ps
      - +515.5 ps
      - +702.4 ps
      - +36.8 ps
      - +152.5 ps
+     - +110.6 ps
    * - Max slew / max capacitance violations
      - 88 / 3
      - 91 / 3
      - 101 / 5
      - 112 / 3
      - 225 / 5
+     - 156 / 4
 
 In the first run the one failing path ran from the kill port to the completion port within the same cycle. ``ojv_disp`` selected the killed tag's sequence number (64 to 1), formed 64 sequence distances into a kill mask, and ``ojv_cpl_arb`` selected the output tag's bit of that mask (64 to 1) to gate ``m_cpl_valid``. The interface requires that no completion is seen in the cycle of its kill, so the gate stays combinational.
 
 The first change registers, for the completion picked into the output register, the set of held tags at or before it in dispatch order, so the output gate is one lookup of that set by ``s_kill_tag``. That moved the failure to the set itself, because the pick still depended on the kill of the same cycle through the offer filter. The second change filters offers by the registered kill only; an offer granted in the cycle of its kill reaches the output register and is suppressed there one cycle later (review row L5). After it, the kill port reaches only the output gate and the registered kill mask. The path from ``s_kill_tag`` to ``m_cpl_valid`` (a 64-to-1 select and one gate, in the 940 ps that the SDC leaves for a path from an input to an output) failed by 1.3 ps in the third run and passed in the fourth, with the same RTL on that path, so its margin is within what ABC's mapping moves from run to run.
 
-In the fourth run the worst paths run from the op record of an ``ojv_ord`` entry into the slot registers of the coalescer (``u_agu.u_coal.slot_pcs_reg``) with +36.8 ps, and the reset fan-out has +13.5 ps. In the fifth run, on the RTL of this release with the list-store logic and the page list of 1,024 entries in eight 128-word tiles, no endpoint fails: the worst paths run from the op record of an ``ojv_ord`` entry to the port-A register output ``m_vrfa_reg`` (+116.4 ps) and into the coalescer's slots (+152.5 ps), and the reset fan-out has +228.1 ps. The mapping moves these figures from run to run by tens of picoseconds, as the kill path shows. They will shrink in layout, because the netlist has no wire parasitics yet and its high-fanout nets are buffered only by ABC.
+In the fourth run the worst paths run from the op record of an ``ojv_ord`` entry into the slot registers of the coalescer (``u_agu.u_coal.slot_pcs_reg``) with +36.8 ps, and the reset fan-out has +13.5 ps. In the fifth run, on the RTL of this release with the list-store logic and the page list of 1,024 entries in eight 128-word tiles, no endpoint fails: the worst paths run from the op record of an ``ojv_ord`` entry to the port-A register output ``m_vrfa_reg`` (+116.4 ps) and into the coalescer's slots (+152.5 ps), and the reset fan-out has +228.1 ps. The mapping moves these figures from run to run by tens of picoseconds, as the kill path shows. In the seventh run, with 576-bit arrays and the SECDED encoders and decoders, the worst endpoint is the kill path from ``s_kill_tag`` to ``m_cpl_valid`` (+74.7 ps), the worst register-to-register paths run from the registered kill mask of ``ojv_disp`` into the coalescer's slots (+110.6 ps), and the reset fan-out has +154.0 ps. The reassembly buffer, the data slots and the operand images take nine 64x64 tiles each and the read descriptors six, so the design has 33 ``fakeregfile_64x64`` and 8 ``fakeregfile_128x64``. All these figures will shrink in layout, because the netlist has no wire parasitics yet and its high-fanout nets are buffered only by ABC.
 
 Layout size
 -----------
 
-The full design has 478,157 cells, well past the 40,000 at which a layout is still run whole. A layout will therefore run at reduced size or unit by unit, from this configuration and SDC.
+The full design has 515,172 cells, well past the 40,000 at which a layout is still run whole. A layout will therefore run at reduced size or unit by unit, from this configuration and SDC.

@@ -94,19 +94,19 @@ The gather figures use the same memory, TLB and core.
 
 | Synthesis at the slow corner (WC), 2350 ps clock | Measured | Make target |
 | --- | --- | --- |
-| Cells, macros included / macros | 478,157 / 37 (29 `fakeregfile_64x64`, 8 `fakeregfile_128x64`) | `make synth` |
-| Area | 68,473 µm² | `make synth` |
-| WNS / failing endpoints | 0 / 0 (worst slack +116.4 ps, `ojv_ord` op record to `m_vrfa_reg`) | `make synth` |
-| Worst slack of paths from `rst_n` | +228.1 ps | `make synth` |
+| Cells, macros included / macros | 515,172 / 41 (33 `fakeregfile_64x64`, 8 `fakeregfile_128x64`) | `make synth` |
+| Area | 74,851 µm² | `make synth` |
+| WNS / failing endpoints | 0 / 0 (worst slack +74.7 ps, `s_kill_tag` to `m_cpl_valid`) | `make synth` |
+| Worst slack of paths from `rst_n` | +154.0 ps | `make synth` |
 
-The synthesized netlist has no placement or wire parasitics, so these slacks are upper bounds. At this size a layout runs at reduced size or unit by unit, not whole.
+These figures come from the RTL of this release before its last change, a compare with zero in the index read-ahead limit of `ojv_agu_elem_walk` (doc/synthesis.rst). The synthesized netlist has no placement or wire parasitics, so these slacks are upper bounds. At this size a layout runs at reduced size or unit by unit, not whole.
 
 ## Known issues
 
 - The formal proofs are bounded (depths 12 to 26 at VLEN 128, four read IDs and four tags) and cover only the read tracker and writeback. Only the `life` and `kill` proofs leave the read watchdog limit free, and no proof covers double-bit errors.
 - Coverage counts Verilator's line and branch points; continuous assignments without `?:` (most of the decode in `ojv_disp`) carry no point, and expression and toggle coverage are not collected.
 - Spike is not served by this machine's package registries, so the Spike co-simulation of the requirements is not built; the nearest served ISS with RVV has not been set up either.
-- Layout has not been run, and the slacks of `make synth` (+116.4 ps worst) come from a netlist without placement or wire parasitics.
+- Layout has not been run, and the slacks of `make synth` (+74.7 ps worst) come from a netlist without placement or wire parasitics.
 - `s_kill_tag` to `m_cpl_valid` failed by 1.3 ps at WC in one `make synth` run and passed in the next with the same RTL on that path, after two restructurings of the kill filter (from -197.9 ps). Its margin is within the run-to-run variation of the mapping, so it must be watched in layout.
 - A dense strided or segment line that holds more than eight pieces is read once per eight pieces (review row L4), and a strided pass that starts at vstart > 0 spends 10 cycles on vstart x stride. No target covers these cases.
 - wb has one restore slot: while a trapping indexed load restores its destination from `s_disp_vdold`, a second one waits at the head of the completion queue with every completion behind it. The restore reads one old register at a time.
