@@ -284,6 +284,20 @@ The table below gives the result of every row with all eight units listed. It co
      - ``top:random_gather 1``
      - equivalent
      - eqy, ``M35.eqy``
+   * - M36
+     - wb
+     - ``ojv_wb.v:760``
+     - control
+     - ``top:random 1``
+     - killed
+     - test watchdog (no completion for 20,000 cycles)
+   * - M37
+     - agu
+     - ``ojv_agu.v:534``
+     - control
+     - ``unit:agu``
+     - killed
+     - assertion at ``ojv_agu_chk.sv:229``
 
 ``M25`` is caught only by the store testbench's checks that the overlap hold and the list lines were exercised at all. It slows the capture side so much that no two writes meet on a line and few list stores get through, so the kill is real but indirect. ``M27`` used to be caught the same way; since the list-store traffic was added to that testbench, its wrong capture-done timing also shows up as wrong write data.
 
@@ -322,7 +336,9 @@ Survivors
 Run time
 --------
 
-The last ``make mutants`` of the 31 rows (31 passed, 0 failed) took 19 minutes with three jobs on an 8-core machine that was running a coverage run and a synthesis run beside it. The ``M35`` equivalence proof takes about 3.5 minutes of that.
+``M36`` and ``M37`` were drawn with ``draw.py --add 2`` after ``M28`` and ``M29`` had left the table, from the RTL with SECDED, both watchdogs and the register map, to bring the table back above 30 rows.
+
+The last ``make mutants`` of the 31 rows (31 passed, 0 failed, ``M36`` and ``M37`` killed) took about 33 minutes with three jobs on an 8-core machine that was running a synthesis run and top-level test runs beside it. An earlier run of the 31 rows before ``M28`` and ``M29`` left took 19 minutes. The ``M35`` equivalence proof takes about 3.5 minutes of either.
 
 
 One ``make mutants`` of the 26 rows above took 10 min 51 s of wall time with three jobs, on an 8-core machine whose load average stood between 12 and 18 from other builds. Each row is one build at ``-O0``, which took 30 to 65 s under that load, and one test run of 1 to 9 s. The four unmodified builds come on top. The equivalence proof of ``M12`` adds about 2 min 15 s to its row and runs beside the other rows. The added rows of ``regs`` will cost about three more builds.
