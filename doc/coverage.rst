@@ -39,7 +39,7 @@ No point is excluded. An exclusion goes in ``dv/coverage_waivers.txt``, one per 
 Results
 -------
 
-The figures below come from one ``make coverage`` run on 8 cores, after the element engine and the list-store logic landed. It merged 133 runs, the passing top-level runs of ``dv/tests/list.txt`` and the five unit testbenches; the known issues were left out. The step took 359 s in all, builds included. The list-store logic of ``ojv_xlat_plist``, ``ojv_xlat`` and ``ojv_ord`` was reached by no run, because ``ojv_disp`` did not perform list stores then, which accounts for most of the missed points. List stores are performed now, and ``make coverage`` has not been run since.
+The figures below come from the ``make coverage`` step of one ``.ci/run`` in a clean clone on 8 cores, with list stores, SECDED, both watchdogs and the register map in the RTL. It merged 181 runs, the top-level runs of ``dv/tests/list.txt`` (no known issues were listed) and the five unit testbenches, and took 403 s in all, builds included.
 
 .. list-table::
    :header-rows: 1
@@ -48,11 +48,17 @@ The figures below come from one ``make coverage`` run on 8 cores, after the elem
      - Line
      - Branch
    * - ``ojv_fifo.v``
-     - 100.0% (20/20)
-     - 97.1% (68/70)
+     - 100.0% (16/16)
+     - 100.0% (56/56)
+   * - ``ojv_secded_enc.v``
+     - 100.0% (2/2)
+     - 100.0% (2/2)
+   * - ``ojv_secded_dec.v``
+     - 100.0% (4/4)
+     - no points
    * - ``ojv_ram_1r1w.v``
      - 100.0% (5/5)
-     - 90.0% (18/20)
+     - 100.0% (20/20)
    * - ``ojv_cpl_arb.v``
      - 100.0% (15/15)
      - 100.0% (10/10)
@@ -60,23 +66,29 @@ The figures below come from one ``make coverage`` run on 8 cores, after the elem
      - 100.0% (34/34)
      - 100.0% (32/32)
    * - ``ojv_ord.v``
-     - 96.4% (27/28)
-     - 91.9% (79/86)
+     - 100.0% (28/28)
+     - 100.0% (90/90)
    * - ``ojv_agu_porta.v``
      - 100.0% (2/2)
      - 100.0% (8/8)
    * - ``ojv_agu_contig.v``
-     - 100.0% (17/17)
+     - 100.0% (19/19)
      - 100.0% (56/56)
    * - ``ojv_agu_walk.v``
      - 100.0% (7/7)
      - 100.0% (36/36)
+   * - ``ojv_agu_elem_setup.v``
+     - 100.0% (12/12)
+     - 100.0% (48/48)
+   * - ``ojv_agu_elem_walk.v``
+     - 100.0% (22/22)
+     - 100.0% (40/40)
    * - ``ojv_agu_elem_pipe.v``
      - 100.0% (14/14)
      - 100.0% (26/26)
    * - ``ojv_agu_elem.v``
-     - 100.0% (27/27)
-     - 98.7% (75/76)
+     - no points
+     - no points
    * - ``ojv_agu_elem_rest.v``
      - 100.0% (7/7)
      - 100.0% (14/14)
@@ -88,7 +100,7 @@ The figures below come from one ``make coverage`` run on 8 cores, after the elem
      - 100.0% (10/10)
    * - ``ojv_agu.v``
      - 100.0% (2/2)
-     - 100.0% (54/54)
+     - 100.0% (56/56)
    * - ``ojv_xlat_pcache.v``
      - 100.0% (6/6)
      - 100.0% (10/10)
@@ -99,68 +111,54 @@ The figures below come from one ``make coverage`` run on 8 cores, after the elem
      - 100.0% (14/14)
      - 100.0% (28/28)
    * - ``ojv_xlat_plist.v``
-     - 83.3% (5/6)
-     - 50.0% (7/14)
+     - 100.0% (6/6)
+     - 100.0% (14/14)
    * - ``ojv_xlat.v``
-     - 89.5% (17/19)
-     - 80.6% (58/72)
+     - 100.0% (19/19)
+     - 98.6% (71/72)
    * - ``ojv_rtrk.v``
-     - 100.0% (8/8)
-     - 100.0% (30/30)
+     - 100.0% (15/15)
+     - 100.0% (44/44)
    * - ``ojv_wb_list.v``
      - 100.0% (10/10)
      - 100.0% (16/16)
+   * - ``ojv_wb_dbe.v``
+     - 100.0% (8/8)
+     - 100.0% (18/18)
    * - ``ojv_wb_rest.v``
      - 100.0% (5/5)
      - 100.0% (16/16)
    * - ``ojv_wb.v``
-     - 100.0% (19/19)
-     - 97.1% (68/70)
+     - 100.0% (23/23)
+     - 97.5% (78/80)
    * - ``ojv_st_cap.v``
      - 100.0% (21/21)
      - 100.0% (48/48)
    * - ``ojv_st_asm.v``
-     - 100.0% (16/16)
-     - 100.0% (28/28)
+     - 100.0% (18/18)
+     - 100.0% (34/34)
    * - ``ojv_st_wtrk.v``
-     - 100.0% (9/9)
-     - 100.0% (18/18)
-   * - ``ojv_st.v``
-     - no points
-     - no points
-   * - ``ojv_regs.v``
+     - 100.0% (10/10)
      - 100.0% (30/30)
-     - 100.0% (18/18)
+   * - ``ojv_st.v``
+     - 100.0% (4/4)
+     - 100.0% (4/4)
+   * - ``ojv_regs.v``
+     - 100.0% (37/37)
+     - 100.0% (28/28)
    * - ``ojv_lsu.v``
      - no points
      - no points
    * - ``total``
-     - 99.0% (397/401)
-     - 96.4% (925/960)
+     - 100.0% (445/445)
+     - 99.7% (1037/1040)
 
-Both totals are above the 90% target, and every cover point was hit. Note that these figures cover only the parts that are built: SECDED and the watchdogs are not in the RTL yet, so they neither add points nor miss them.
-
-Points not hit
---------------
-
-.. list-table::
-   :header-rows: 1
-
-   * - Point
-     - What it needs
-   * - ``ojv_fifo.v:44``, ``ojv_fifo.v:47``
-     - pointer wrap in the error-log FIFO (46 bits by 4 entries), that is, a run that logs four write errors
-   * - ``ojv_wb.v:499``, ``ojv_wb.v:500``
-     - a line's read error and the pass-end error of the same tag in one cycle, with the end element not above the line's element
-   * - ``ojv_xlat.v:567``
-     - a store line that faults and is not the last line of its pass. Store lines reach the line port only in a perform pass, where a fault breaks the TLB contract of the architecture (Contracts with the neighbors), and the TLB model keeps that contract.
-
-A first run missed four lines of ``ojv_regs.v`` (the write-watchdog limit write, the three counter clears and a pop of the empty log); ``apb_regs`` now makes those accesses. The figures above are from the ``make ci`` run in a clean clone that followed.
+Both totals are above the 90% target. The three branch points not hit are ``ojv_xlat.v:714``, a store line that faults and is not the last line of its pass, and two branch points of ``ojv_wb.v`` that the annotated source does not mark line by line. Store lines reach the line port only in a perform pass, which never translates again (contiguous stores carry the frames of their check and list stores read theirs from the page list), so the ``xlat`` point is unreachable while the TLB keeps its contract.
 
 Cover points
 ------------
 
-Every ``cover property`` in the bound checkers is counted with ``--coverage-user``. The counts are summed over all merged runs.
+Every ``cover property`` in the bound checkers is counted with ``--coverage-user``. The counts are summed over all merged runs, and all 34 were hit.
 
 .. list-table::
    :header-rows: 1
@@ -169,43 +167,104 @@ Every ``cover property`` in the bound checkers is counted with ``--coverage-user
      - Cover point
      - Hits
    * - ``ojv_agu_chk``
-     - ``c_contend`` (port-A contention)
-     - 294
+     - ``c_poison``
+     - 3
    * - ``ojv_agu_chk``
-     - ``c_abort`` (abort during a walk)
-     - 529
+     - ``c_img_err``
+     - 167
+   * - ``ojv_agu_chk``
+     - ``c_contend``
+     - 444
+   * - ``ojv_agu_chk``
+     - ``c_abort``
+     - 907
    * - ``ojv_agu_chk``
      - ``c_kill_item``
-     - 739
+     - 1467
    * - ``ojv_agu_chk``
      - ``c_back_to_back``
-     - 23980
+     - 27215
    * - ``ojv_agu_chk``
      - ``c_fill_wait``
-     - 1443
+     - 1390
+   * - ``ojv_agu_chk``
+     - ``c_list_line``
+     - 85045
+   * - ``ojv_agu_chk``
+     - ``c_list_ord``
+     - 20570
+   * - ``ojv_agu_chk``
+     - ``c_split_piece``
+     - 14978
+   * - ``ojv_agu_chk``
+     - ``c_restore``
+     - 993
+   * - ``ojv_agu_chk``
+     - ``c_dest_info``
+     - 3851
+   * - ``ojv_agu_coal_chk``
+     - ``c_four_open``
+     - 35130
+   * - ``ojv_agu_coal_chk``
+     - ``c_ring_full``
+     - 123543
+   * - ``ojv_agu_coal_chk``
+     - ``c_full_line``
+     - 28480
+   * - ``ojv_agu_coal_chk``
+     - ``c_end_item``
+     - 561
+   * - ``ojv_agu_coal_chk``
+     - ``c_kill_held``
+     - 1768
+   * - ``ojv_agu_coal_chk``
+     - ``c_input_stall``
+     - 168960
+   * - ``ojv_agu_lfill_chk``
+     - ``c_fill_wait``
+     - 5211
+   * - ``ojv_agu_lfill_chk``
+     - ``c_take``
+     - 10231
    * - ``ojv_st_chk``
-     - ``c_line_held`` (overlap hold)
-     - 7504
+     - ``c_line_held``
+     - 32576
    * - ``ojv_st_chk``
      - ``c_kill_in_capture``
-     - 494
+     - 448
    * - ``ojv_st_chk``
      - ``c_kill_mask_in_flight``
-     - 565
+     - 534
+   * - ``ojv_st_chk``
+     - ``c_ord_held``
+     - 91872
+   * - ``ojv_st_chk``
+     - ``c_list_multi_slot``
+     - 11883
+   * - ``ojv_st_chk``
+     - ``c_timeout``
+     - 58
+   * - ``ojv_st_chk``
+     - ``c_late_b``
+     - 48
+   * - ``ojv_st_chk``
+     - ``c_held_by_timeout``
+     - 12924
+   * - ``ojv_st_chk``
+     - ``c_suppressed``
+     - 62
    * - ``ojv_st_chk``
      - ``c_end_item``
-     - 3033
+     - 3623
    * - ``ojv_xlat_chk``
      - ``c_retry``
-     - 7205
+     - 9587
    * - ``ojv_xlat_chk``
      - ``c_abort``
-     - 2423
+     - 4077
    * - ``ojv_xlat_chk``
      - ``c_full_credits``
-     - 39
+     - 5438
    * - ``ojv_xlat_chk``
      - ``c_kill_waiting``
-     - 3348
-
-The port-A contention point counts contention between the AGU's prefetch and st's capture of mask registers only, because indexed ops are not built. The test plan's case of a gather contending with a masked or indexed store is still open.
+     - 3671

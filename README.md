@@ -86,7 +86,7 @@ runs, in order:
 | `vluxei64`, random indices over 1 MiB, TLB reply in 4 cycles | none | 0.977 | `make test` (`perf_gather_random_tlb4`) |
 | `vluxei64`, every 8 elements in 2 lines, LMUL 1, unmasked / masked | 2.5 elements/cycle | 2.548 / 2.548 | `make test` (`perf_gather_8in2_lmul1`, `perf_gather_8in2_lmul1_masked`) |
 | `vluxei64`, every 8 elements in 2 lines, LMUL 8, unmasked / masked | 2.5 elements/cycle | 2.550 / 2.550 | `make test` (`perf_gather_8in2_lmul8`, `perf_gather_8in2_lmul8_masked`) |
-| Coverage of the RTL, line / branch | 90% | 99.0% / 96.4% | `make coverage` |
+| Coverage of the RTL, line / branch | 90% | 100.0% / 99.7% | `make coverage` |
 
 The streams run 96 ops under a 60-cycle read latency, a 20-cycle write response, no backpressure, a TLB that answers in 2 cycles and a core that commits each op as soon as it is done. Lines per cycle count the R (or W) beats from the first AR (or AW) to the last R (or B).
 
