@@ -112,7 +112,7 @@ These figures come from the RTL of this release before its last change, a compar
 - wb has one restore slot: while a trapping indexed load restores its destination from `s_disp_vdold`, a second one waits at the head of the completion queue with every completion behind it. The restore reads one old register at a time.
 - The move of the xlat queue logic into `ojv_xlat_pend` was not proved equivalent (eqy left 75 of 1,333 partitions unproved); it rests on the unchanged test results.
 - The formal proofs do not cover the destination restore, and the `bytes` and `progress` proofs cover contiguous lines only.
-- `make ci` has not been timed on a 2-core machine.
+- `make ci` has not been timed on a 2-core machine. The last `.ci/run` in a clean clone took 40 min on an 8-core machine (mutants 21 min of it), over the half hour the requirements aim at.
 - A write to `CE_*` or to `IRQ_STATUS` [1] in the cycle of a new event keeps that cycle's count (the event wins), and a dropped cause-7 error sets only `IRQ_STATUS` [1], not [2].
 - A B response that never comes leaves its write-tracker entry allocated until reset, and a later write that shares a strobed byte of that line never goes out (decision of the write model, logged as cause 3). A read beat that never comes leaves its ID allocated in the same way, and an ordered gather behind it waits.
 - After a write timeout its store leaves the op table before the late B, so a younger load held by that store may read the line as it was before the write (doc/interface.rst, Ordering).
