@@ -304,14 +304,14 @@ The table below gives the result of every row with all eight units listed. It co
      - assertion at ``ojv_agu_chk.sv:229``
    * - M39
      - agu
-     - ``ojv_agu_elem_setup.v:296``
+     - ``ojv_agu_elem_setup.v:297``
      - control
      - ``unit:agu_elem``
      - killed
      - testbench check (the offered mask is not the pass's mask register)
    * - M40
      - agu
-     - ``ojv_agu_elem_setup.v:228``
+     - ``ojv_agu_elem_setup.v:229``
      - control
      - ``unit:agu_elem``
      - killed
@@ -339,7 +339,7 @@ The table below gives the result of every row with all eight units listed. It co
      - assertion ``a_rs_req_stable``
    * - M44
      - agu
-     - ``ojv_agu_elem_setup.v:446``
+     - ``ojv_agu_elem_setup.v:477``
      - data
      - ``unit:agu_elem``
      - equivalent

@@ -173,6 +173,8 @@ Element engine
 
 The element engine (``ojv_agu_elem``) takes a pass into one of three setup entries as soon as one is free, so it runs up to three passes ahead of its walker. An entry reads the mask register (``VMASK``, loads with ``VM`` = 0) and then the index register that holds element ``VSTART`` (indexed loads) through port A, one read per cycle for the whole engine. The walker's own reads of the later index registers go first, then the entries, oldest first. On the port-A arbiter the contiguous engine goes before the element engine, and the AGU side alternates with ``st`` when both ask. An entry is loaded into the walker when its reads have landed and the fill generator has taken the op. With the reads this far ahead, short gathers (``vluxei64`` at LMUL 1, eight elements) start every two cycles.
 
+Every read lands two cycles after its grant, and the landing finds its entry, or the walker's pass, by a 3-bit ID that the pass gets when it is taken. The stride preparation of the cycle after the take finds its entry the same way. An entry can wait in setup for thousands of cycles, for example behind an ordered scatter whose writes go out one at a time, while younger passes are taken and killed behind it. So a new pass takes the lowest ID that no setup entry, read in flight, stride preparation or walker pass holds, not the next one in turn. At most six are held when a pass is taken (two entries, two reads, one preparation and the walker), so one of the eight is always free.
+
 The walker sends one group of four lanes per cycle to the address pipe. How the lanes map to field elements depends on ``NF``:
 
 .. list-table::

@@ -92,6 +92,7 @@ module ojv_agu_elem_setup #(
   localparam OP_W = `OJV_OP_W;
   localparam VA_W = `OJV_VA_W;
   localparam ID_W = 3;
+  localparam NUM_IDS = 1 << ID_W;
   localparam NENT = 3;
   localparam IR_W = 4;
   localparam NGRAN = VLEN / `OJV_GRAN_W;
@@ -167,8 +168,8 @@ module ojv_agu_elem_setup #(
   reg  [ NENT*NGRAN-1:0] e_idx_bad_reg;
   reg  [ NENT*NGRAN-1:0] e_idx_bad_next;
 
-  reg  [       ID_W-1:0] id_reg;
-  reg  [       ID_W-1:0] id_next;
+  reg  [    NUM_IDS-1:0] id_used;
+  reg  [       ID_W-1:0] take_id;
   reg  [       ID_W-1:0] lf_id_reg;
   reg  [       ID_W-1:0] lf_id_next;
 
@@ -321,16 +322,46 @@ module ojv_agu_elem_setup #(
   assign walk_land_data = land_data;
   assign walk_land_bad = land_bad;
 
+  // An entry can wait behind a long walk while the passes behind it are taken
+  // and killed, so a new pass gets an ID that no entry, landing, stride
+  // preparation or walker pass holds, never the next one in turn. At most six
+  // are held at a take.
+  always @* begin
+    id_used = {NUM_IDS{1'b0}};
+    for (i = 0; i < NENT; i = i + 1) begin
+      if (e_valid_reg[i]) begin
+        id_used[e_id_reg[i*ID_W+:ID_W]] = 1'b1;
+      end
+    end
+    for (i = 0; i < 2; i = i + 1) begin
+      if (gp_valid_reg[i]) begin
+        id_used[gp_id_reg[i*ID_W+:ID_W]] = 1'b1;
+      end
+    end
+    if (prep_valid_reg) begin
+      id_used[prep_id_reg] = 1'b1;
+    end
+    // The walker drives its pass ID on walk_rd_id in every cycle
+    if (~walk_free | walk_rd_valid) begin
+      id_used[walk_rd_id] = 1'b1;
+    end
+    take_id = {ID_W{1'b0}};
+    for (i = NUM_IDS - 1; i >= 0; i = i - 1) begin
+      if (~id_used[i]) begin
+        take_id = i[ID_W-1:0];
+      end
+    end
+  end
+
   // Next state
   reg [NENT-1:0] keep;
 
   always @* begin
-    id_next = pass_take ? id_reg + 1'b1 : id_reg;
     lf_id_next = lf_fire ? e_id_reg[ID_W-1:0] : lf_id_reg;
 
     // Stride times three for the entry taken last cycle
     prep_valid_next = pass_take;
-    prep_id_next = id_reg;
+    prep_id_next = take_id;
     prep_stride_next = pass_take ? take_stride : prep_stride_reg;
 
     // Grant pipe
@@ -425,7 +456,7 @@ module ojv_agu_elem_setup #(
       e_idx_req_next[n] = 1'b0;
       e_idx_have_next[n] = 1'b0;
       e_lf_done_next[n] = 1'b0;
-      e_id_next[n*ID_W+:ID_W] = id_reg;
+      e_id_next[n*ID_W+:ID_W] = take_id;
       e_rec_next[n*OP_W+:OP_W] = pass_rec;
       e_ent_next[n*ENT_W+:ENT_W] = pass_ent;
       e_lim_next[n*ELEM_W+:ELEM_W] = (pass_rec[`OJV_OP_STORE] &&
@@ -450,7 +481,6 @@ module ojv_agu_elem_setup #(
       e_idx_have_reg  <= {NENT{1'b0}};
       e_lf_done_reg   <= {NENT{1'b0}};
       e_id_reg        <= {NENT * ID_W{1'b0}};
-      id_reg          <= {ID_W{1'b0}};
       lf_id_reg       <= {ID_W{1'b0}};
       prep_valid_reg  <= 1'b0;
       prep_id_reg     <= {ID_W{1'b0}};
@@ -470,7 +500,6 @@ module ojv_agu_elem_setup #(
       e_idx_have_reg  <= e_idx_have_next;
       e_lf_done_reg   <= e_lf_done_next;
       e_id_reg        <= e_id_next;
-      id_reg          <= id_next;
       lf_id_reg       <= lf_id_next;
       prep_valid_reg  <= prep_valid_next;
       prep_id_reg     <= prep_id_next;
