@@ -94,6 +94,19 @@ module ojv_agu_chk #(
     input wire       list_busy,
     input wire       rest_busy,
 
+    // Element engine setup entries and their read landings
+    input wire [2:0] setup_valid,
+    input wire [8:0] setup_id,
+    input wire [2:0] setup_mask_req,
+    input wire [2:0] setup_mask_have,
+    input wire [2:0] setup_idx_req,
+    input wire [2:0] setup_idx_have,
+    input wire       land_valid,
+    input wire [1:0] land_owner,
+    input wire [2:0] land_id,
+    input wire       walker_holds,
+    input wire [2:0] walker_id,
+
     // Piece stream
     input wire                                    ps_valid,
     input wire                                    ps_ready,
@@ -262,6 +275,38 @@ module ojv_agu_chk #(
 
   a_setup_no_overrun :
   assert property (@(posedge clk) disable iff (!rst_n) !setup_overrun);
+
+  // Element engine setup: every entry and the walker's pass hold their own
+  // read ID, and a landing writes only the entry that waits for it
+  function automatic bit setup_ids_distinct();
+    for (int i = 0; i < 3; i++) begin
+      if (!setup_valid[i]) continue;
+      if (walker_holds && setup_id[i*3+:3] == walker_id) return 1'b0;
+      for (int j = i + 1; j < 3; j++) begin
+        if (setup_valid[j] && setup_id[i*3+:3] == setup_id[j*3+:3]) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit setup_landing_owned();
+    int hits = 0;
+    for (int i = 0; i < 3; i++) begin
+      if (!setup_valid[i] || setup_id[i*3+:3] != land_id) continue;
+      hits++;
+      if (land_owner == 2'd1 ? (!setup_mask_req[i] || setup_mask_have[i]) :
+          (!setup_idx_req[i] || setup_idx_have[i]))
+        return 1'b0;
+    end
+    return hits <= 1;
+  endfunction
+
+  a_setup_id_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n) setup_ids_distinct());
+
+  a_setup_landing_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      land_valid && land_owner != 2'd0 |-> setup_landing_owned());
 
   // Port A: one owner per read, st data exactly two cycles after its grant
   a_st_grant_port :
@@ -557,6 +602,17 @@ bind ojv_agu ojv_agu_chk #(
     .contig_busy    (contig_busy),
     .list_busy      (list_busy),
     .rest_busy      (rest_busy),
+    .setup_valid    (u_elem.u_setup.e_valid_reg),
+    .setup_id       (u_elem.u_setup.e_id_reg),
+    .setup_mask_req (u_elem.u_setup.e_mask_req_reg),
+    .setup_mask_have(u_elem.u_setup.e_mask_have_reg),
+    .setup_idx_req  (u_elem.u_setup.e_idx_req_reg),
+    .setup_idx_have (u_elem.u_setup.e_idx_have_reg),
+    .land_valid     (u_elem.u_setup.land_valid),
+    .land_owner     (u_elem.u_setup.land_own),
+    .land_id        (u_elem.u_setup.land_id),
+    .walker_holds   (!u_elem.u_setup.walk_free),
+    .walker_id      (u_elem.u_setup.walk_rd_id),
     .ps_valid       (ps_valid),
     .ps_ready       (ps_ready),
     .ps_ent         (ps_ent),
