@@ -135,8 +135,10 @@ The reference model decodes every op as the Interface specification does, so str
      - unordered, ordered, two-field segment and strided stores that trap at element e (1 to 15) on an unmapped, read-only or access-fault page. The store is committed. Elements below e are written, and no AW goes to a line that only elements at or above e write. Element e is often split across the page boundary, with its first piece on a line of the good page next to element e - 1, and masked rounds put a masked-off element below e on the faulting page.
    * - ``scatter_kill``
      - an older scatter waits uncommitted while a younger scatter, ordered scatter, strided store or segment scatter is killed 0 to 120 cycles after its dispatch (with a gather behind it), or after both have completed in the cycle the older store commits. No AW goes to a line that only the killed store writes, the older store performs, and a gather of the killed store's bytes reads memory without it.
+   * - ``scatter_waits_through_kills``
+     - an ordered ``vsoxei64`` of 64 lines whose B responses take 60 cycles each holds the element engine's walker, so the perform pass of the committed ``vsuxei64`` behind it waits in a setup entry. Twelve younger scatters are then dispatched one after another, and each is taken for its check pass and killed 40 cycles after dispatch, behind the waiting pass. The scatter must write only its own bytes. Four rounds.
    * - ``random_gather``, ``random_scatter``
-     - 600 random ops each, three quarters strided, indexed and segment ops of every form and one quarter unit-stride, whole-register and mask ops, under backpressure, random TLB latency and misses, faulting, access-fault and read-only pages, SLVERR and DECERR lines, held responses and kills; ``random_gather`` has loads only (four seeds), ``random_scatter`` stores as well (four seeds)
+     - 600 random ops each, three quarters strided, indexed and segment ops of every form and one quarter unit-stride, whole-register and mask ops, under backpressure, random TLB latency and misses, faulting, access-fault and read-only pages, SLVERR and DECERR lines, held responses and kills; ``random_gather`` has loads only (four seeds), ``random_scatter`` stores as well (seven seeds, three of them the seeds 527, 567 and 682 that found the fault of review row L8)
    * - ``ordered_gather_kill_reuse``
      - protocol model case G2: an ordered gather is killed while the beat of its first line is held; a new ordered gather on the same tag raises no AR before that beat (the ordered-read rule of the Unit interfaces) and completes with memory data
    * - ``gather_fault_with_fill``

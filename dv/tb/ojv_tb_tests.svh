@@ -2821,6 +2821,64 @@ task automatic test_scatter_kill();
   u_axi.log_events = 0;
 endtask
 
+// A committed scatter's perform pass waits in a setup entry of the element
+// engine while an ordered scatter with slow B responses holds the walker, and
+// twelve younger scatters are each taken for their check pass and killed
+// behind it. The waiting pass must keep its own index register, so the
+// scatter writes only its own bytes.
+task automatic test_scatter_waits_through_kills();
+  longint unsigned slow_base = region_addr(PAGE * 2);
+  longint unsigned wait_base = region_addr(PAGE * 4);
+  longint unsigned kill_base = region_addr(PAGE * 6);
+  longint unsigned slow_values[$];
+  longint unsigned wait_values[$];
+  longint unsigned kill_values[$];
+  list_models();
+  redispatch_percent = 0;
+  commit_max_delay = 0;
+  disp_gap_percent = 0;
+  u_axi.wr_min_latency = 60;
+  u_axi.wr_max_latency = 60;
+  for (int round = 0; round < 4; round++) begin
+    int kills_before;
+    int waited = 0;
+    wait_ops_done();
+
+    // 64 one-at-a-time writes, then a scatter of 8 elements and its killed shadows
+    slow_values.delete();
+    wait_values.delete();
+    kill_values.delete();
+    for (int i = 0; i < 64; i++) slow_values.push_back(longint'(i * 64 + 8 * $urandom_range(7)));
+    for (int i = 0; i < 8; i++) begin
+      wait_values.push_back(longint'(8 * $urandom_range(255)));
+      kill_values.push_back(longint'(2048 + 8 * $urandom_range(255)));
+    end
+    set_indices(24, 8, slow_values);
+    set_indices(16, 8, wait_values);
+    set_indices(18, 8, kill_values);
+    for (int r = 2; r < 4; r++) set_arch(r, random_vreg());
+    for (int r = 8; r < 16; r++) set_arch(r, random_vreg());
+
+    // Both stores complete before either commits, so both check passes are done
+    commit_hold = 1;
+    push(mk_list(1, 3, 64, 64, 64, 0, 64, 0, 1, 0, 0, slow_base, 0, 8, 24));
+    push(mk_list(1, 1, 64, 64, 8, 0, 8, 0, 1, 0, 0, wait_base, 0, 2, 16));
+    while (!(rob.size() == 2 && rob[0].completed && rob[1].completed)) begin
+      @(posedge clk);
+      if (++waited > 5000) fail($sformatf("round %0d: the two stores did not complete", round));
+    end
+    commit_hold = 0;
+
+    kills_before = kills;
+    for (int n = 0; n < 12; n++)
+      push(mk_list(1, 1, 64, 64, 8, 0, 8, 0, 1, 0, 0, kill_base, 0, 3, 18), 40, 1);
+    drain();
+    if (kills - kills_before != 12)
+      fail($sformatf("round %0d: %0d of the 12 younger scatters were killed", round,
+                     kills - kills_before));
+  end
+endtask
+
 // Each test task has one call site, because Verilator inlines tasks at every call
 task automatic run_test(string name);
   int which = -1;
@@ -2932,6 +2990,7 @@ task automatic run_test(string name);
     "scatter_dup_bytes": which = 71;
     "scatter_trap_partial": which = 72;
     "scatter_kill": which = 73;
+    "scatter_waits_through_kills": which = 74;
     "ecc_rb_unit": {which, arg0} = {32'd720, 32'd0};
     "ecc_rb_segment": {which, arg0} = {32'd720, 32'd1};
     "ecc_rb_gather": {which, arg0} = {32'd720, 32'd2};
@@ -3062,6 +3121,7 @@ bit test_body_done = 0;
 `OJV_TEST(71, test_scatter_dup_bytes())
 `OJV_TEST(72, test_scatter_trap_partial())
 `OJV_TEST(73, test_scatter_kill())
+`OJV_TEST(74, test_scatter_waits_through_kills())
 `OJV_TEST(720, test_ecc_rb(test_a0))
 `OJV_TEST(721, test_read_wdog_bound())
 `OJV_TEST(722, test_write_timeout())
