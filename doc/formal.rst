@@ -378,6 +378,13 @@ No counterexample in the design was found. The counterexamples met while the har
 
 No store proof is unbounded. ``st_wid_pdr`` ran ``abc pdr`` on an earlier ``st_wid`` environment, in which store items came only in perform passes as in the other two proofs, for its 500-second limit. It proved four of the five assertions of ``st_wid`` and left one undecided (SymbiYosys does not report which), so it is not part of ``make formal``. ``st_commit_pdr`` and ``st_once_pdr`` have not been run, and neither has any ``_smt`` task.
 
+A store fault outside the harness
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``st_commit`` and ``st_once`` could not reach the fault of review row L8. It sat in the setup entries of the AGU's element engine, which the store harness leaves out. There the AGU and ``xlat`` are free inputs, a store item is assumed to come from the perform pass taken for its entry, and its pieces and line address are free, the address being built by the harness from the entry and its generation. The wrong writes of that fault did belong to the right store: a live, committed store of the current generation of its entry, in its own perform pass, each line going out once with its own strobes. Both proofs accept such writes, and ``a_aw_store_live`` let them pass in simulation for the same reason. What was wrong was the addresses, made from another op's indices or stride, and these proofs follow neither addresses nor data.
+
+No property of ``formal/ojv_st_formal.sv`` can express the case, because that harness has nothing that turns a store's index images into its items' addresses. A harness of ``ojv_agu_elem_setup`` alone could prove what ``ojv_agu_chk`` now checks in simulation (``a_setup_id_distinct`` and ``a_setup_landing_owned``), with the passes, kills, grants and walker signals free. The case needs eight takes while one entry waits, about two cycles each with the kills between them, so that proof would need a depth of about 20. It has not been written or run.
+
 Store: what is not proved
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -387,6 +394,7 @@ Store: what is not proved
 - Data. The proofs follow strobes and lines, not byte values, so a line with the right strobes and wrong data would pass. Single-bit correction is not checked either. The top-level tests compare memory with the reference model.
 - Progress. Nothing here shows that a committed store ever reaches AXI or that ``st_done`` ever comes.
 - The neighbours: the harness assumes the core, ``disp``, AGU, ``xlat``, VRF and AXI behaviour listed above instead of proving it.
+- That a store's items carry the addresses of its own operands (see A store fault outside the harness).
 
 Running
 -------
