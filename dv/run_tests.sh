@@ -50,7 +50,7 @@ expected=dv/tests/expected_failures.txt
 # Logs, coverage data and results go to RUN_DIR (the build folder unless set),
 # so a run of another list does not replace the logs that make coverage reads
 runs=${RUN_DIR:-$build}
-mkdir -p "$runs/logs" "$runs/dat"
+mkdir -p "$build" "$runs/logs" "$runs/dat"
 rm -f "$runs"/logs/*.log "$runs"/logs/*.exit "$runs"/dat/*.dat
 
 # The test tasks compile into one large coroutine that takes many minutes at
