@@ -1,4 +1,4 @@
-// Figures without a target: ordered indexed ops and dense segment loads
+// Figures without a target: ordered indexed ops and dense segment loads and stores
 
 // Memory, TLB and core of the targets
 function automatic void perf_list_models(int pages);
@@ -86,44 +86,56 @@ task automatic test_perf_ordered(bit store);
            per_cycle, per_line, requests_name, requests, lines);
 endtask
 
-// vlseg2e32, vlseg4e16 and vlseg8e8 at LMUL 1, back to back on line-aligned
-// bases. Each line holds 16, 32 or 64 field elements, and a line with more
-// than eight pieces is read once per eight pieces.
-task automatic test_perf_segment(int fields);
+// vlseg2e32, vlseg4e16 and vlseg8e8 at LMUL 1, or the vsseg stores of the
+// same shapes, back to back on line-aligned bases. Each line holds 16, 32 or
+// 64 field elements, and a line with more than eight pieces is read (written)
+// once per eight pieces. The stores read v8 onwards through the core model.
+task automatic test_perf_segment(int fields, bit store);
   int ops = 64;
   int eew = 64 / fields;
   int blocks[$];
-  int slots, next_dest = 0, elements = 0, lines = 0;
+  int slots, next_dest = 0, elements = 0, lines = 0, requests;
   longint unsigned cycles;
   real per_cycle, lines_per_cycle, per_line;
-  string name = $sformatf("vlseg%0de%0d_lmul1", fields, eew);
+  string name = $sformatf("%s%0de%0d_lmul1", store ? "vsseg" : "vlseg", fields, eew);
+  string requests_name = store ? "writes" : "reads";
   perf_list_models(REGION_PAGES);
-  perf_free_blocks(blocks);
-  slots = (blocks.size() - 1) * (8 / fields);
+  if (!store) begin
+    perf_free_blocks(blocks);
+    slots = (blocks.size() - 1) * (8 / fields);
+  end
 
   u_axi.perf_clear();
   for (int n = 0; n < ops; n++) begin
     longint unsigned base = REGION_VA + longint'(n * 512);
     int vl = vlmax(eew, 8);
-    op_t op = mk_list(0, 0, eew, eew, 8, fields - 1, vl, 0, 1, 1, 1, base, 0, 0, 0);
-    op.raw = 1;
-    op.vmask = blocks[0] * 8;
-    op.vd = blocks[1+next_dest/(8/fields)] * 8 + (next_dest % (8 / fields)) * fields;
-    next_dest = (next_dest + 1) % slots;
+    op_t op = mk_list(store, 0, eew, eew, 8, fields - 1, vl, 0, 1, 1, 1, base, 0, store ? 8 : 0, 0);
+    if (!store) begin
+      op.raw = 1;
+      op.vmask = blocks[0] * 8;
+      op.vd = blocks[1+next_dest/(8/fields)] * 8 + (next_dest % (8 / fields)) * fields;
+      next_dest = (next_dest + 1) % slots;
+    end
     elements += vl * fields;
     lines += vl * fields * eew / 8 / 64;
     push(op);
   end
   drain();
 
-  cycles = u_axi.last_r - u_axi.first_ar + 1;
+  if (store) begin
+    requests = u_axi.aw_count;
+    cycles   = u_axi.last_b - u_axi.first_aw + 1;
+  end else begin
+    requests = u_axi.ar_count;
+    cycles   = u_axi.last_r - u_axi.first_ar + 1;
+  end
   per_cycle = real'(elements) / real'(cycles);
   lines_per_cycle = real'(lines) / real'(cycles);
-  per_line = real'(u_axi.ar_count) / real'(lines);
+  per_line = real'(requests) / real'(lines);
   $display(
-      "PERF %s %0.3f elements/cycle, %0.3f lines/cycle, %0.2f reads per line (%0d over %0d lines), no target",
-      name, per_cycle, lines_per_cycle, per_line, u_axi.ar_count, lines);
+      "PERF %s %0.3f elements/cycle, %0.3f lines/cycle, %0.2f %s per line (%0d over %0d lines), no target",
+      name, per_cycle, lines_per_cycle, per_line, requests_name, requests, lines);
 endtask
 
 `OJV_TEST(750, test_perf_ordered(test_a0))
-`OJV_TEST(751, test_perf_segment(test_a0))
+`OJV_TEST(751, test_perf_segment(test_a0, test_a1))

@@ -2958,6 +2958,9 @@ task automatic run_test(string name);
     "perf_vlseg2e32_lmul1": {which, arg0} = {32'd751, 32'd2};
     "perf_vlseg4e16_lmul1": {which, arg0} = {32'd751, 32'd4};
     "perf_vlseg8e8_lmul1": {which, arg0} = {32'd751, 32'd8};
+    "perf_vsseg2e32_lmul1": {which, arg0, arg1} = {32'd751, 32'd2, 32'd1};
+    "perf_vsseg4e16_lmul1": {which, arg0, arg1} = {32'd751, 32'd4, 32'd1};
+    "perf_vsseg8e8_lmul1": {which, arg0, arg1} = {32'd751, 32'd8, 32'd1};
     default: fail($sformatf("unknown test %s", name));
   endcase
   test_which = which;
