@@ -72,6 +72,7 @@ Outside CI:
 | `make synth` | full-size synthesis with the OpenROAD flow for ASAP7, timing at the slow corner and a check that no path runs from an input port to an output port (needs `FLOW_HOME`) |
 | `make netlist` | the `make synth` netlist under test: one top-level test in Verilator and the exit from reset from X in Icarus |
 | `make pnr` | layout unit by unit (`syn/pnr/*.mk`) from the one config and SDC, each run checked by `syn/pnr_check.py` |
+| `make soak` | the random top-level tests that `dv/soak.sh` lists, each on 100 consecutive seeds from `SOAK_SEED` (default 1000) that no CI list runs, `JOBS` at a time; it fails as `make test` does, and the logs of failing runs stay in `build/soak/logs` |
 
 `.ci/run` installs what the flow needs with apt and calls `make ci`. The co-simulation of the requirements names Spike, which is not served by this machine's package registries, so it runs QEMU 10 (`qemu-riscv64`, RVV 1.0 at VLEN 512) in its place (doc/cosim.rst).
 
@@ -112,6 +113,9 @@ The figures below have no target. They measure the cases that the known issues n
 | `vlseg2e32`, LMUL 1 | 2.312 elements/cycle, 0.144 lines/cycle, 2.00 reads per line | `make test` (`perf_vlseg2e32_lmul1`) |
 | `vlseg4e16`, LMUL 1 | 1.052 elements/cycle, 0.033 lines/cycle, 4.00 reads per line | `make test` (`perf_vlseg4e16_lmul1`) |
 | `vlseg8e8`, LMUL 1 | 1.012 elements/cycle, 0.016 lines/cycle, 8.00 reads per line | `make test` (`perf_vlseg8e8_lmul1`) |
+| `vsseg2e32`, LMUL 1 | 2.071 elements/cycle, 0.129 lines/cycle, 2.00 writes per line | `make test` (`perf_vsseg2e32_lmul1`) |
+| `vsseg4e16`, LMUL 1 | 1.467 elements/cycle, 0.046 lines/cycle, 4.00 writes per line | `make test` (`perf_vsseg4e16_lmul1`) |
+| `vsseg8e8`, LMUL 1 | 0.756 elements/cycle, 0.012 lines/cycle, 8.00 writes per line | `make test` (`perf_vsseg8e8_lmul1`) |
 
 | Synthesis at the slow corner (WC), 2350 ps clock | Measured | Make target |
 | --- | --- | --- |
@@ -144,6 +148,7 @@ The last `.ci/run` in a clean clone of this release ran on the 8-core machine wi
 - The formal proofs are bounded (depths 12 to 28, doc/formal.rst); none is unbounded, because abc pdr did not converge on them. `kill` and `progress` run without double-bit errors in the buffer; with them, `kill` does not reach cycle 10 within its limit and `progress` reported a failure at cycle 22 whose trace has not been examined, so progress with double-bit errors is not proved. `dbe` covers contiguous lines only.
 - Ordered indexed loads issue one read at a time and ordered indexed stores one write at a time: `vloxei64` with random indices runs at 0.016 elements per cycle and `vsoxei64` at 0.045 (`make test`). No target covers them.
 - A dense strided or segment line that holds more than eight pieces is read once per eight pieces: `vlseg2e32`, `vlseg4e16` and `vlseg8e8` at LMUL 1 read each line 2, 4 and 8 times (`make test`). A strided pass that starts at vstart > 0 spends 10 cycles on vstart x stride. No target covers these cases.
+- Segment stores write such a line once per eight pieces in the same way: `vsseg2e32`, `vsseg4e16` and `vsseg8e8` at LMUL 1 write each line 2, 4 and 8 times and run at 2.071, 1.467 and 0.756 elements per cycle (`make test`). No target covers them.
 - A TLB credit comes back in the cycle after its reply, so that `s_tlb_valid` has no path to `m_tlb_valid` (review row L7). With a TLB that answers in 4 cycles the random gather runs at 0.836 elements per cycle, below the 0.85 that the target asks with the 2-cycle TLB it assumes (0.977 there).
 - wb has one restore slot: while a trapping indexed load restores its destination from `s_disp_vdold`, a second one waits at the head of the completion queue with every completion behind it. The restore reads one old register at a time.
 - Equivalence of the module splits: eqy proved the wb split (1,769 of 1,769 partitions), the piece fields of `ojv_agu_elem_pipe` (846 of 846) and the st_cap split (286 of 288; the two left are bits of a loop index that drives no logic). The ord split (173 of 885 partitions proved before its time limit), the agu_contig split (a registers-only run stopped at 641 of 2,670), the xlat split (eqy stops at partitioning) and the shared watchdog tick module (167 of 186) are not proved and rest on the unchanged test results, as does the earlier move of the xlat queue logic into `ojv_xlat_pend` (75 of 1,333 partitions unproved).
