@@ -32,8 +32,15 @@ done
 
 # A seed that CI runs for the same test is not fresh. The mutant table names
 # its top-level tests as top:NAME SEED.
+lists=(dv/tests/list.txt dv/tests/list_macros.txt dv/tests/list_netlist.txt)
+for file in "${lists[@]}" dv/mutants/table.tsv; do
+  if [ ! -f "$file" ]; then
+    echo "soak: $file is missing"
+    exit 1
+  fi
+done
 for name in "${tests[@]}"; do
-  seeds=$( (cat dv/tests/list.txt dv/tests/list_macros.txt dv/tests/list_netlist.txt
+  seeds=$( (cat "${lists[@]}"
     cut -f 8 dv/mutants/table.tsv | sed -n 's/^top://p') |
     awk -v n="$name" '$1 == n { print $2 }')
   for seed in $seeds; do
@@ -56,6 +63,8 @@ for ((seed = first; seed <= last; seed++)); do
 done >"$out/list.txt"
 echo "soak: ${#tests[@]} tests on seeds $first to $last"
 
+# Known issues count as in make test: their failing runs do not fail the soak,
+# but a listed test that passes on every seed does
 TEST_LIST="$out/list.txt" RUN_DIR="$out" bash dv/run_tests.sh
 status=$?
 
