@@ -333,7 +333,7 @@ A list line is read like any other and moves into ``wb``'s second stage unrotate
 st
 --
 
-``st_alloc_*`` reserves ``NREGS`` data slots and ``NIMG`` images for entry ``st_alloc_ent`` in the cycle ``ord`` accepts the store. ``st`` then captures the data group through port B, and the index and mask registers through port A (``pa_st_req_*``, data on ``s_vrfa_data`` in the cycle ``pa_st_rsp_valid`` is high). The mask image is image 0 of the store when it is masked; the index registers ``VS2``, ``VS2 + 1`` and so on follow in order, so an unmasked indexed store starts with ``VS2`` at image 0. ``cap_done_valid``/``cap_done_ent`` report that capture has ended, with ``cap_lo`` (first active element at or above ``VSTART``) and ``cap_hi`` (first active element at or above ``st_alloc_split``), each with a valid bit cleared when there is none below ``EVL``. For unmasked stores these fields are not used.
+``st_alloc_*`` reserves ``NREGS`` data slots and ``NIMG`` images for entry ``st_alloc_ent`` in the cycle ``ord`` accepts the store. ``st_alloc_split`` follows one cycle later from a register of ``ord``, so that ``ord`` has no path from its op input to this output, and ``st`` stores it for the entry it reserved in the cycle before. The split is read only when the mask image returns, four cycles after the reservation at the earliest. ``st`` then captures the data group through port B, and the index and mask registers through port A (``pa_st_req_*``, data on ``s_vrfa_data`` in the cycle ``pa_st_rsp_valid`` is high). The mask image is image 0 of the store when it is masked; the index registers ``VS2``, ``VS2 + 1`` and so on follow in order, so an unmasked indexed store starts with ``VS2`` at image 0. ``cap_done_valid``/``cap_done_ent`` report that capture has ended, with ``cap_lo`` (first active element at or above ``VSTART``) and ``cap_hi`` (first active element at or above ``st_alloc_split``), each with a valid bit cleared when there is none below ``EVL``. For unmasked stores these fields are not used.
 
 ``img_rd_valid``/``img_rd_ent``/``img_rd_idx`` read an image of a store for the AGU; ``img_rd_data`` follows exactly two cycles later, like a VRF port.
 

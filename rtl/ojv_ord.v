@@ -161,6 +161,10 @@ module ojv_ord #(
   reg [ELEM_W-1:0] nxt_limit_reg;
   reg [ELEM_W-1:0] nxt_limit_next;
 
+  // Split of the op accepted in the last cycle. st takes it a cycle after the
+  // reservation, so that no path runs from op_rec to st_alloc_split.
+  reg [ELEM_W-1:0] st_split_reg;
+
   // Per-entry views
   // The page offset of the base lives on in the range fields
   /* verilator lint_off UNUSEDSIGNAL */
@@ -242,7 +246,7 @@ module ojv_ord #(
   assign st_alloc_valid = alloc_fire & in_store;
   assign st_alloc_ent = free_ent;
   assign st_alloc_rec = in_rec;
-  assign st_alloc_split = in_split;
+  assign st_alloc_split = st_split_reg;
 
   assign pg_alloc_valid = alloc_fire & in_list_store;
   assign pg_alloc_ent = free_ent;
@@ -565,6 +569,8 @@ module ojv_ord #(
     nxt_pre1_reg    <= nxt_pre1_next;
     nxt_status0_reg <= nxt_status0_next;
     nxt_status1_reg <= nxt_status1_next;
+
+    st_split_reg    <= in_split;
   end
 
 endmodule

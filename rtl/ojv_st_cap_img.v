@@ -78,6 +78,10 @@ module ojv_st_cap_img #(
   reg     [   NUM_OPS*`OJV_ELEM_W-1:0] split_reg;
   reg     [   NUM_OPS*`OJV_ELEM_W-1:0] split_next;
 
+  // ord sends the split a cycle after the reservation
+  reg                                  split_wr_reg;
+  reg     [                 ENT_W-1:0] split_ent_reg;
+
   // Per-entry capture progress and search results
   reg     [         NUM_OPS*CNT_W-1:0] img_left_reg;
   reg     [         NUM_OPS*CNT_W-1:0] img_left_next;
@@ -370,6 +374,9 @@ module ojv_st_cap_img #(
     end
 
     // Reservation
+    if (split_wr_reg) begin
+      split_next[split_ent_reg*`OJV_ELEM_W+:`OJV_ELEM_W] = alloc_split;
+    end
     img_cnt_next = img_cnt_next - (alloc_live ? {{(ICNT_W - CNT_W) {1'b0}}, alloc_nimg} :
         {ICNT_W{1'b0}});
     if (alloc_live) begin
@@ -378,7 +385,6 @@ module ojv_st_cap_img #(
       masked_next[alloc_ent] = alloc_masked;
       vstart_next[alloc_ent*`OJV_ELEM_W+:`OJV_ELEM_W] = alloc_rec[`OJV_OP_VSTART];
       evl_next[alloc_ent*`OJV_ELEM_W+:`OJV_ELEM_W] = alloc_rec[`OJV_OP_EVL];
-      split_next[alloc_ent*`OJV_ELEM_W+:`OJV_ELEM_W] = alloc_split;
       img_left_next[alloc_ent*CNT_W+:CNT_W] = alloc_nimg;
       img_idx_next[alloc_ent*CNT_W+:CNT_W] = {CNT_W{1'b0}};
       resv_imgs_next[alloc_ent*CNT_W+:CNT_W] = alloc_nimg;
@@ -408,6 +414,7 @@ module ojv_st_cap_img #(
       pq_count_reg  <= {(PQ_W + 1) {1'b0}};
       sa_valid_reg  <= 1'b0;
       sb_valid_reg  <= 1'b0;
+      split_wr_reg  <= 1'b0;
     end else begin
       img_left_reg  <= img_left_next;
       img_idx_reg   <= img_idx_next;
@@ -426,6 +433,7 @@ module ojv_st_cap_img #(
       pq_count_reg  <= pq_count_next;
       sa_valid_reg  <= sa_valid_next;
       sb_valid_reg  <= sb_valid_next;
+      split_wr_reg  <= alloc_live;
     end
   end
 
@@ -437,6 +445,7 @@ module ojv_st_cap_img #(
     vstart_reg      <= vstart_next;
     evl_reg         <= evl_next;
     split_reg       <= split_next;
+    split_ent_reg   <= alloc_ent;
     lo_reg          <= lo_next;
     hi_reg          <= hi_next;
     img_map_reg     <= img_map_next;

@@ -214,6 +214,8 @@ module tb_ojv_st;
   int st_nregs[NUM_OPS];
   int st_nimg[NUM_OPS];
   int st_split[NUM_OPS];
+  // ord sends the split of a reservation in the next cycle
+  logic [`OJV_ELEM_W-1:0] split_due;
   logic [63:0] st_base[NUM_OPS];
   logic [6:0] st_vd[NUM_OPS];
   logic [6:0] st_vmask[NUM_OPS];
@@ -872,6 +874,7 @@ module tb_ojv_st;
     int cand[$];
     kill_valid = 1'b0;
     kill_ent = '0;
+    st_alloc_split = split_due;
     st_alloc_valid = 1'b0;
     st_alloc_rec = '0;
     img_rd_valid = 1'b0;
@@ -921,7 +924,7 @@ module tb_ojv_st;
             st_alloc_rec[`OJV_OP_IEEW] = 2'(st_ieew[free_e]);
             st_alloc_rec[`OJV_OP_STRIDE] = st_stride[free_e];
           end
-          st_alloc_split = 10'(st_split[free_e]);
+          split_due = 10'(st_split[free_e]);
         end
       end
     end
@@ -1411,6 +1414,7 @@ module tb_ojv_st;
     st_alloc_ent = 0;
     st_alloc_rec = 0;
     st_alloc_split = 0;
+    split_due = 0;
     sl_valid = 0;
     img_rd_valid = 0;
     m_axi_bvalid = 0;
