@@ -349,7 +349,7 @@ The fence check of the testbench lets go of timed-out requests as described abov
    * - ``reset_errors``
      - Six rounds. ``IRQ_ENABLE`` is 7 and both limits are set to other values, a store gets two to seven BRESP errors (more than four make the log overflow), ``irq`` rises, and a reset follows in the middle of random traffic. After it the log, its status, ``IRQ_STATUS``, ``IRQ_ENABLE``, the counters and ``irq`` are zero and both limits are 0x1000. The error lines lie outside the pages of the random ops.
    * - ``reset_ecc_state``
-     - Four rounds. Single errors in every reassembly and data-slot write make ``CE_RB`` and ``CE_SD`` count, a write whose B never comes times out under ``WR_WDOG`` = 100 and raises ``irq``, and a reset follows in mid-traffic. The counters, the log and ``irq`` are then clear and ``WR_WDOG`` is 0x1000.
+     - Four rounds. Single errors in every reassembly and data-slot write make ``CE_RB`` and ``CE_SD`` count, a write whose B never comes times out under ``WR_WDOG`` = 100 and raises ``irq``, and a reset follows in mid-traffic. The counters, the log and ``irq`` are then clear and ``WR_WDOG`` is 0x1000. The timed-out write lies outside the pages of the random ops, because a load of its line may read the bytes from before the write (Interface specification, Ordering).
    * - ``apb_during_traffic``
      - 600 random ops of the built kinds under backpressure and kills, with APB accesses every 0 to 6 cycles while they run: writes of ``RD_WDOG`` and ``WR_WDOG`` (0, or 0x400 to 0xFFFF, with random upper bits), ``IRQ_ENABLE``, ``IRQ_STATUS``, the three ``CE_*`` clears and ``ELOG_POP`` on the empty log, reads of every listed register but ``ELOG_POP`` against the values the test keeps, and reads and writes of unlisted word addresses, which must set ``pslverr`` and read 0. No op logs an error, so status, log and counters read 0 and ``irq`` stays low. Completions, registers and memory are checked against the model.
 

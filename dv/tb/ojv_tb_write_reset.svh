@@ -720,7 +720,7 @@ task automatic test_reset_ecc_state();
   wm_setup();
   for (int round = 0; round < 4; round++) begin
     longint unsigned va = region_addr(PAGE * (2 + round) + 64 * $urandom_range(60));
-    longint unsigned line = pm_line(va, 1);
+    longint unsigned held_va, line;
     string what = $sformatf("round %0d", round);
     int rb, sd, oi, aw_id, waited = 0;
     longint unsigned aw_at;
@@ -739,8 +739,14 @@ task automatic test_reset_ecc_state();
     ce_read(rb, sd, oi);
     if (rb == 0 || sd == 0)
       fail($sformatf("%s: CE_RB = %0d and CE_SD = %0d after single errors", what, rb, sd));
+
+    // The write that never gets its B lies outside the region of the random
+    // ops, because a load of its line may read the bytes from before it
+    held_va = REGION_VA + longint'((REGION_PAGES + 8 + round) * PAGE + 64 * $urandom_range(60));
+    map_page(held_va >> 12, region_ppn(held_va >> 12));
+    line = pm_line(held_va, 1);
     wr_hold[line] = NEVER;
-    push(mk_op(1, UMOP_NORMAL, 64, 64, 8, 8, 0, 1, 0, 0, va, 8));
+    push(mk_op(1, UMOP_NORMAL, 64, 64, 8, 8, 0, 1, 0, 0, held_va, 8));
     wm_wait_aw(line, 0, 2000, what, aw_id, aw_at);
     wr_hold.delete(line);
     while (!irq) begin
