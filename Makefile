@@ -55,6 +55,7 @@ test-macros:
 -include dv/coverage.mk
 -include dv/cosim/cosim.mk
 -include dv/mutants/mutants.mk
+-include dv/eqy/eqy.mk
 -include syn/synth.mk
 -include syn/pnr.mk
 

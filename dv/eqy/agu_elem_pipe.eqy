@@ -1,7 +1,7 @@
 # Named piece fields in the element address pipe against the previous text.
-# Gold is the RTL before the change: git archive 8ba3e49 rtl | tar -x -C build/eqy/gold
+# Gold is the RTL of commit 8ba3e49, which make eqy-splits extracts.
 [gold]
-read_verilog -Ibuild/eqy/gold/rtl build/eqy/gold/rtl/ojv_agu_elem_pipe.v
+read_verilog -Ibuild/eqy/gold/8ba3e49/rtl build/eqy/gold/8ba3e49/rtl/ojv_agu_elem_pipe.v
 prep -top ojv_agu_elem_pipe
 
 [gate]

@@ -1,9 +1,7 @@
 # The split ord against the unsplit one of commit 8ba3e49, both flattened at
-# ojv_ord, at the product parameters. Extract the gold file first:
-#   git show 8ba3e49:rtl/ojv_ord.v > build/eqy/gold/ojv_ord.v
-#   eqy -j 2 -d build/eqy/ord formal/eqy/ojv_ord_split.eqy
+# ojv_ord, at the product parameters. make eqy-splits extracts the gold file.
 [gold]
-read_verilog -Irtl build/eqy/gold/ojv_ord.v
+read_verilog -Irtl build/eqy/gold/8ba3e49/rtl/ojv_ord.v
 prep -top ojv_ord
 flatten
 opt_clean -purge
@@ -19,6 +17,9 @@ flatten
 rename -hide a:eqy_port
 rename -hide w:*_all w:two_pages w:got0 w:got1 w:captured w:checked w:held w:ovl_busy
 rename -hide w:status0* w:status1* w:ppn0* w:ppn1* w:limit* w:fault_* w:in_split
+# The page status copies in u_cpl would otherwise name the status registers
+# and leave them unmatched
+rename -hide w:u_cpl.status0* w:u_cpl.status1*
 opt_clean -purge
 
 [match ojv_ord]

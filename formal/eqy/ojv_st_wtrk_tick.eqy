@@ -1,10 +1,8 @@
 # The write tracker with its tick counter in ojv_wdog_tick against the
-# tracker of commit 8ba3e49, at the product parameters. Extract the gold file
-# first:
-#   git show 8ba3e49:rtl/ojv_st_wtrk.v > build/eqy/gold/ojv_st_wtrk.v
-#   eqy -j 2 -d build/eqy/wtrk formal/eqy/ojv_st_wtrk_tick.eqy
+# tracker of commit 8ba3e49, at the product parameters. make eqy-splits
+# extracts the gold file.
 [gold]
-read_verilog -Irtl build/eqy/gold/ojv_st_wtrk.v
+read_verilog -Irtl build/eqy/gold/8ba3e49/rtl/ojv_st_wtrk.v
 prep -top ojv_st_wtrk
 flatten
 opt_clean -purge

@@ -1,9 +1,7 @@
 # The split wb against the unsplit one of commit 8ba3e49, both flattened at
-# ojv_wb, at the product parameters. Extract the gold file first:
-#   git show 8ba3e49:rtl/ojv_wb.v > build/eqy/gold/ojv_wb.v
-#   eqy -j 2 -d build/eqy/wb formal/eqy/ojv_wb_split.eqy
+# ojv_wb, at the product parameters. make eqy-splits extracts the gold file.
 [gold]
-read_verilog -Irtl build/eqy/gold/ojv_wb.v rtl/ojv_wb_list.v rtl/ojv_wb_dbe.v rtl/ojv_wb_rest.v
+read_verilog -Irtl build/eqy/gold/8ba3e49/rtl/ojv_wb.v rtl/ojv_wb_list.v rtl/ojv_wb_dbe.v rtl/ojv_wb_rest.v
 read_verilog -Irtl rtl/ojv_fifo.v rtl/ojv_secded_enc.v rtl/ojv_secded_dec.v
 prep -top ojv_wb
 flatten
