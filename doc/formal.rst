@@ -394,3 +394,79 @@ Running
 ``make formal`` needs SymbiYosys, Yosys with ``read_slang`` and yosys-abc. Each task leaves its work folder and log in ``build/formal/<task>``, and a failed task leaves its counterexample trace there as ``engine_0/trace.vcd``. The depths are set in ``formal/ojv_rtrk_wb.sby`` and ``formal/ojv_cpl.sby``. Their file paths are relative to the project root, so a single task, such as one of the ``_pdr`` tasks, is run from there with ``sby -f -d build/formal/<task> formal/<file>.sby <task>``.
 
 ``formal/ojv_formal_sva.sv`` is bound into ``ojv_lsu`` and read with the bound checkers of ``dv/chk/ojv_chk.f`` in every top-level test. The new assertions of ``ojv_lsu_chk`` and ``ojv_wb_chk`` have not yet been run in a top-level or unit test.
+
+Equivalence of the module splits
+--------------------------------
+
+Several modules were split, or had part of their logic moved into a new module, without a change of logic. We check each such change with eqy, with the RTL before the change as gold and the RTL after it as gate, at the product parameters. Both designs are flattened at the boundary of the unit, so a moved register keeps its name below the instance it moved into, and each configuration maps those names back to the gold names. Every register of the gold design is matched to one of the gate design. eqy cuts both designs at the matched nets and proves each partition with its ``sat`` strategy, temporal induction of up to 5 steps. A proved partition holds from every state, so a run that proves every partition shows the two designs equivalent without a bound.
+
+``make eqy-splits`` extracts the RTL of the gold commits with ``git archive`` into ``build/eqy/gold/``, then runs the configurations below one at a time, each with two eqy jobs and a 30-minute limit (``EQY_JOBS``, ``EQY_TIME``), and prints the proved partitions of each run. It fails when a run does not prove its designs equivalent, a stopped run included. ``EQY_RUNS`` picks runs by name (``make eqy-splits EQY_RUNS="ord xlat"``). Each run leaves its log in ``build/eqy/<run>.log`` and its work folder, with the trace of any failed partition, in ``build/eqy/<run>/``. The target is not part of ``make ci`` and needs a clone that holds the commits named below. Except for ``xlat_pend``, the gate is the present RTL, so a later change of logic in one of these modules makes its run fail until its configuration takes the gate from the commit of the split.
+
+The table gives one run of ``make eqy-splits`` on the 8-core machine, shared with other jobs at a load average near 30.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Change
+     - Gold
+     - Partitions proved
+     - Wall time
+   * - ``wb``
+     - ``ojv_wb`` split into ``ojv_wb``, ``ojv_wb_place`` and ``ojv_wb_cpl`` (``formal/eqy/ojv_wb_split.eqy``)
+     - 8ba3e49
+     - 1,769 of 1,769
+     - 565 s
+   * - ``ord``
+     - ``ojv_ord`` split into ``ojv_ord``, ``ojv_ord_range`` and ``ojv_ord_cpl`` (``formal/eqy/ojv_ord_split.eqy``)
+     - 8ba3e49
+     - 901 of 901
+     - 212 s
+   * - ``xlat``
+     - ``ojv_xlat`` split into ``ojv_xlat``, ``ojv_xlat_rel`` and ``ojv_xlat_check`` (``dv/eqy/xlat.eqy``)
+     - 8ba3e49, ``ojv_xlat.v`` only
+     - 794 of 794
+     - 121 s
+   * - ``xlat_pend``
+     - queue state of ``ojv_xlat`` moved into ``ojv_xlat_pend`` (``dv/eqy/xlat_pend.eqy``), gate 219149e
+     - eb64a99
+     - 477 of 477
+     - 75 s
+   * - ``st_cap``
+     - ``ojv_st_cap`` split into ``ojv_st_cap``, ``ojv_st_cap_data`` and ``ojv_st_cap_img`` (``dv/eqy/st_cap.eqy``)
+     - 8ba3e49
+     - 256 of 256
+     - 221 s
+   * - ``agu_contig``
+     - stages 3 to 6 of ``ojv_agu_contig`` moved into ``ojv_agu_contig_image`` (``dv/eqy/agu_contig.eqy``)
+     - 8ba3e49
+     - 1,988 of 1,988
+     - 346 s
+   * - ``agu_elem_pipe``
+     - named piece fields in ``ojv_agu_elem_pipe`` (``dv/eqy/agu_elem_pipe.eqy``)
+     - 8ba3e49
+     - 846 of 846
+     - 107 s
+   * - ``wtrk_tick``
+     - tick counter of ``ojv_st_wtrk`` moved into ``ojv_wdog_tick`` (``formal/eqy/ojv_st_wtrk_tick.eqy``)
+     - 8ba3e49
+     - 186 of 186
+     - 477 s
+   * - ``rtrk_tick``
+     - tick counter of ``ojv_rtrk`` moved into ``ojv_wdog_tick``, 16 bits wide before and 14 after (``formal/eqy/ojv_rtrk_tick.eqy``)
+     - 8ba3e49
+     - 1,874 of 1,874
+     - 381 s
+
+Earlier runs of most of these did not finish or left partitions unproved. The configurations now do more than match names where that failed, as listed below with the counts of those earlier runs.
+
+- ``ord`` had proved 173 of 885 partitions at its time limit. After flattening, the copies of the page status in ``ojv_ord_cpl`` (``u_cpl.status0`` and ``u_cpl.status1``) sort before the status registers of ``u_range`` and gave them their names, so those 16 registers had no match. The gate hides those copies.
+- ``agu_contig`` matched the registers only and stopped at 641 of 2,670. Each 512-bit image of stage 3 then fell into one partition of several megabytes of netlist. The image nets (``s3_act``, ``s3_fill`` and the other full-width results of stages 3 to 6) are now matched, which gives one small partition per byte. A still earlier run left 24 partitions unproved, the lowest elements of the ninth line and the walker logic after them. There ``s6_elem`` and the walker's ``ready_elem`` are one net with two names, driven from opposite ends in the two designs, so each partition saw the other name as a free input. Both designs are now purged of such aliases, with the ports of ``u_image`` hidden first so that every register keeps its own name. Loop temporaries such as ``s6_offset`` stay unmatched.
+- ``xlat`` stopped while partitioning, because ``chk_rsp_ent`` and the read of the check queue in ``u_check`` were two names for one net. Both designs are now purged of aliases, and the queue pointers, the state in ``ojv_xlat_pend`` and the check input register are matched as well. Its gold also read ``ojv_xlat_miss`` of 8ba3e49, which differs from ``rtl/`` by the later TLB credit change, so the gold now takes every file but ``ojv_xlat.v`` from ``rtl/``.
+- ``xlat_pend`` had no configuration in the repository, and a run of an earlier one left 75 of 1,333 partitions unproved. The queue payloads are now mapped to flops on both sides, because the kill reads every entry and the two designs list those read ports in a different order, which eqy pairs by position. The head tag, kind and check entry reach the kill of the head through outputs (``ld_tag``, ``chk_rsp_ent`` and others) that are cut points of their own, so a partition could give them values that the payload does not hold. ``amend`` gives every partition that reads them their definition from the payload.
+- ``st_cap`` left the bits 2 and 3 of the loop index ``i`` unproved (286 of 288). No logic reads ``i``, and its value after the last loop differs because the loops now sit in three modules, so it is not compared.
+- ``rtrk_tick`` is new. The old counter has 16 bits and the new one 14, so eqy cuts neither and proves the tick and the low 14 bits by induction within one partition. The top two bits of the old counter are zero one cycle after any state, because the count rises only while it is below a quarter of the 16-bit limit.
+
+``wtrk_tick`` had proved 167 of 186 partitions when one of its processes was killed. Its configuration is unchanged.
+
+eqy reads both designs with the Yosys Verilog front end, not with slang or Verilator, and it counts an undefined gold value as matching any gate value, so the cycles before the first reset are not compared. The other logic changes since 8ba3e49 (the input-to-output path removals, the TLB credit and the identification register) are not refactorings and are not in these runs.

@@ -72,6 +72,9 @@ Outside CI:
 | `make synth` | full-size synthesis with the OpenROAD flow for ASAP7, timing at the slow corner and a check that no path runs from an input port to an output port (needs `FLOW_HOME`) |
 | `make netlist` | the `make synth` netlist under test: one top-level test in Verilator and the exit from reset from X in Icarus |
 | `make pnr` | layout unit by unit (`syn/pnr/*.mk`) from the one config and SDC, each run checked by `syn/pnr_check.py` |
+| `make eqy-splits` | eqy proofs that the module splits of this release, and the earlier move of the xlat queue state into `ojv_xlat_pend`, left the logic unchanged (needs the git history) |
+
+`make eqy-splits` proved every one of its nine runs equivalent, 9,091 partitions in all, in 42 minutes with two jobs per run on the shared machine (doc/formal.rst): the splits of `ojv_wb`, `ojv_ord`, `ojv_xlat`, `ojv_st_cap` and `ojv_agu_contig`, the piece fields of `ojv_agu_elem_pipe`, the tick counters of both trackers moved into `ojv_wdog_tick`, and the move into `ojv_xlat_pend`.
 
 `.ci/run` installs what the flow needs with apt and calls `make ci`. The co-simulation of the requirements names Spike, which is not served by this machine's package registries, so it runs QEMU 10 (`qemu-riscv64`, RVV 1.0 at VLEN 512) in its place (doc/cosim.rst).
 
@@ -146,7 +149,6 @@ The last `.ci/run` in a clean clone of this release ran on the 8-core machine wi
 - A dense strided or segment line that holds more than eight pieces is read once per eight pieces: `vlseg2e32`, `vlseg4e16` and `vlseg8e8` at LMUL 1 read each line 2, 4 and 8 times (`make test`). A strided pass that starts at vstart > 0 spends 10 cycles on vstart x stride. No target covers these cases.
 - A TLB credit comes back in the cycle after its reply, so that `s_tlb_valid` has no path to `m_tlb_valid` (review row L7). With a TLB that answers in 4 cycles the random gather runs at 0.836 elements per cycle, below the 0.85 that the target asks with the 2-cycle TLB it assumes (0.977 there).
 - wb has one restore slot: while a trapping indexed load restores its destination from `s_disp_vdold`, a second one waits at the head of the completion queue with every completion behind it. The restore reads one old register at a time.
-- Equivalence of the module splits: eqy proved the wb split (1,769 of 1,769 partitions), the piece fields of `ojv_agu_elem_pipe` (846 of 846) and the st_cap split (286 of 288; the two left are bits of a loop index that drives no logic). The ord split (173 of 885 partitions proved before its time limit), the agu_contig split (a registers-only run stopped at 641 of 2,670), the xlat split (eqy stops at partitioning) and the shared watchdog tick module (167 of 186) are not proved and rest on the unchanged test results, as does the earlier move of the xlat queue logic into `ojv_xlat_pend` (75 of 1,333 partitions unproved).
 - Coverage counts Verilator's line and branch points; continuous assignments without `?:` (most of the decode in `ojv_disp`) carry no point, and expression and toggle coverage are not collected.
 - The co-simulation runs QEMU in place of Spike, on three fault-free programs with vstart 0; traps, kills and vstart > 0 are not co-simulated (doc/cosim.rst).
 - A write to `CE_*` or to `IRQ_STATUS` [1] in the cycle of a new event keeps that cycle's count (the event wins), and a dropped cause-7 error sets only `IRQ_STATUS` [1], not [2].
