@@ -400,7 +400,7 @@ Equivalence of the module splits
 
 Several modules were split, or had part of their logic moved into a new module, without a change of logic. We check each such change with eqy, with the RTL before the change as gold and the RTL after it as gate, at the product parameters. Both designs are flattened at the boundary of the unit, so a moved register keeps its name below the instance it moved into, and each configuration maps those names back to the gold names. Every register of the gold design is matched to one of the gate design. eqy cuts both designs at the matched nets and proves each partition with its ``sat`` strategy, temporal induction of up to 5 steps. A proved partition holds from every state, so a run that proves every partition shows the two designs equivalent without a bound.
 
-``make eqy-splits`` extracts the RTL of the gold commits with ``git archive`` into ``build/eqy/gold/``, then runs the configurations below one at a time, each with two eqy jobs and a 30-minute limit (``EQY_JOBS``, ``EQY_TIME``), and prints the proved partitions of each run. It fails when a run does not prove its designs equivalent, a stopped run included. ``EQY_RUNS`` picks runs by name (``make eqy-splits EQY_RUNS="ord xlat"``). Each run leaves its log in ``build/eqy/<run>.log`` and its work folder, with the trace of any failed partition, in ``build/eqy/<run>/``. The target is not part of ``make ci`` and needs a clone that holds the commits named below. Except for ``xlat_pend``, the gate is the present RTL, so a later change of logic in one of these modules makes its run fail until its configuration takes the gate from the commit of the split.
+``make eqy-splits`` extracts the RTL of the gold commits with ``git archive`` into ``build/eqy/gold/``, then runs the configurations below one at a time, each with two eqy jobs and a 30-minute limit (``EQY_JOBS``, ``EQY_TIME``), and prints the proved partitions of each run. It fails when a run does not prove its designs equivalent, a stopped run included. ``EQY_RUNS`` picks runs by name (``make eqy-splits EQY_RUNS="ord xlat"``). Each run leaves its log in ``build/eqy/<run>.log`` and its work folder, with the trace of any failed partition, in ``build/eqy/<run>/``. The target is not part of ``make ci`` and needs a clone that holds the commits named below. Except for ``xlat_pend``, the gate is the RTL of commit d95127f, the first release that holds every split, which the target extracts too, so a later change of logic in one of these modules does not show up as a difference of its split. The runs in the table below read the same RTL from the work tree of that commit.
 
 The table gives one run of ``make eqy-splits`` on the 8-core machine, shared with other jobs at a load average near 30.
 

@@ -13,7 +13,7 @@ opt_clean -purge
 # as a free input. The ports of u_image are hidden first, so each register
 # keeps its own name.
 [gate]
-read_verilog -Irtl rtl/ojv_agu_walk.v rtl/ojv_agu_contig_image.v rtl/ojv_agu_contig.v
+read_verilog -Ibuild/eqy/gold/d95127f/rtl build/eqy/gold/d95127f/rtl/ojv_agu_walk.v build/eqy/gold/d95127f/rtl/ojv_agu_contig_image.v build/eqy/gold/d95127f/rtl/ojv_agu_contig.v
 prep -top ojv_agu_contig
 setattr -set eqy_port 1 *ojv_agu_contig_image*/x:*
 flatten

@@ -5,7 +5,7 @@ read_verilog -Ibuild/eqy/gold/8ba3e49/rtl build/eqy/gold/8ba3e49/rtl/ojv_agu_ele
 prep -top ojv_agu_elem_pipe
 
 [gate]
-read_verilog -Irtl rtl/ojv_agu_elem_pipe.v
+read_verilog -Ibuild/eqy/gold/d95127f/rtl build/eqy/gold/d95127f/rtl/ojv_agu_elem_pipe.v
 prep -top ojv_agu_elem_pipe
 
 [strategy sat]

@@ -5,9 +5,11 @@ EQY_JOBS ?= 2
 EQY_TIME ?= 1800
 EQY_DIR := $(BUILD)/eqy
 
-# Commits whose RTL the configurations read as gold (or, for xlat_pend, as
-# gate), extracted with git
-EQY_COMMITS := 8ba3e49 eb64a99 219149e
+# Commits whose RTL the configurations read, extracted with git. The gate of
+# every split but xlat_pend is the RTL of d95127f, the first release with all
+# the splits, so later logic changes to these modules do not show up here as
+# differences of the split.
+EQY_COMMITS := 8ba3e49 eb64a99 219149e d95127f
 
 # Run name and configuration
 EQY_CONFIGS := \

@@ -7,7 +7,7 @@ prep -top ojv_st_cap
 flatten
 
 [gate]
-read_verilog -Irtl rtl/ojv_st_cap_data.v rtl/ojv_st_cap_img.v rtl/ojv_st_cap.v
+read_verilog -Ibuild/eqy/gold/d95127f/rtl build/eqy/gold/d95127f/rtl/ojv_st_cap_data.v build/eqy/gold/d95127f/rtl/ojv_st_cap_img.v build/eqy/gold/d95127f/rtl/ojv_st_cap.v
 prep -top ojv_st_cap
 flatten
 

@@ -1,11 +1,11 @@
 # Translation unit split into ojv_xlat, ojv_xlat_rel and ojv_xlat_check, against
 # the unsplit module. Both sides are flattened at the ojv_xlat boundary. Gold is
 # ojv_xlat.v of commit 8ba3e49, which make eqy-splits extracts. The submodules
-# come from rtl/ on both sides, because ojv_xlat_miss changed its TLB credit
-# after that commit.
+# come from the gate commit on both sides, because ojv_xlat_miss changed its
+# TLB credit after 8ba3e49.
 [gold]
-read_verilog -Irtl rtl/ojv_fifo.v rtl/ojv_ram_1r1w.v rtl/ojv_xlat_pcache.v rtl/ojv_xlat_miss.v rtl/ojv_xlat_pend.v rtl/ojv_xlat_plist.v
-read_verilog -Irtl build/eqy/gold/8ba3e49/rtl/ojv_xlat.v
+read_verilog -Ibuild/eqy/gold/d95127f/rtl build/eqy/gold/d95127f/rtl/ojv_fifo.v build/eqy/gold/d95127f/rtl/ojv_ram_1r1w.v build/eqy/gold/d95127f/rtl/ojv_xlat_pcache.v build/eqy/gold/d95127f/rtl/ojv_xlat_miss.v build/eqy/gold/d95127f/rtl/ojv_xlat_pend.v build/eqy/gold/d95127f/rtl/ojv_xlat_plist.v
+read_verilog -Ibuild/eqy/gold/d95127f/rtl build/eqy/gold/8ba3e49/rtl/ojv_xlat.v
 prep -top ojv_xlat
 flatten
 opt_clean -purge
@@ -13,8 +13,8 @@ opt_clean -purge
 # Aliases are purged on both sides, so u_check's read of the check queue and
 # the port chk_rsp_ent are one net with one match
 [gate]
-read_verilog -Irtl rtl/ojv_fifo.v rtl/ojv_ram_1r1w.v rtl/ojv_xlat_pcache.v rtl/ojv_xlat_miss.v rtl/ojv_xlat_pend.v rtl/ojv_xlat_plist.v
-read_verilog -Irtl rtl/ojv_xlat_rel.v rtl/ojv_xlat_check.v rtl/ojv_xlat.v
+read_verilog -Ibuild/eqy/gold/d95127f/rtl build/eqy/gold/d95127f/rtl/ojv_fifo.v build/eqy/gold/d95127f/rtl/ojv_ram_1r1w.v build/eqy/gold/d95127f/rtl/ojv_xlat_pcache.v build/eqy/gold/d95127f/rtl/ojv_xlat_miss.v build/eqy/gold/d95127f/rtl/ojv_xlat_pend.v build/eqy/gold/d95127f/rtl/ojv_xlat_plist.v
+read_verilog -Ibuild/eqy/gold/d95127f/rtl build/eqy/gold/d95127f/rtl/ojv_xlat_rel.v build/eqy/gold/d95127f/rtl/ojv_xlat_check.v build/eqy/gold/d95127f/rtl/ojv_xlat.v
 prep -top ojv_xlat
 flatten
 opt_clean -purge

@@ -1,7 +1,7 @@
 # The split ord against the unsplit one of commit 8ba3e49, both flattened at
 # ojv_ord, at the product parameters. make eqy-splits extracts the gold file.
 [gold]
-read_verilog -Irtl build/eqy/gold/8ba3e49/rtl/ojv_ord.v
+read_verilog -Ibuild/eqy/gold/d95127f/rtl build/eqy/gold/8ba3e49/rtl/ojv_ord.v
 prep -top ojv_ord
 flatten
 opt_clean -purge
@@ -10,7 +10,7 @@ opt_clean -purge
 # them are hidden, so each moved register keeps the name it has below its
 # new instance
 [gate]
-read_verilog -Irtl rtl/ojv_ord.v rtl/ojv_ord_range.v rtl/ojv_ord_cpl.v
+read_verilog -Ibuild/eqy/gold/d95127f/rtl build/eqy/gold/d95127f/rtl/ojv_ord.v build/eqy/gold/d95127f/rtl/ojv_ord_range.v build/eqy/gold/d95127f/rtl/ojv_ord_cpl.v
 prep -top ojv_ord
 setattr -set eqy_port 1 *ojv_ord_range*/x:* *ojv_ord_cpl*/x:*
 flatten

@@ -2,15 +2,15 @@
 # of commit 8ba3e49, at the product parameters. make eqy-splits extracts the
 # gold file.
 [gold]
-read_verilog -Irtl rtl/ojv_fifo.v rtl/ojv_ram_1r1w.v rtl/ojv_secded_enc.v rtl/ojv_secded_dec.v
-read_verilog -Irtl build/eqy/gold/8ba3e49/rtl/ojv_rtrk.v
+read_verilog -Ibuild/eqy/gold/d95127f/rtl build/eqy/gold/d95127f/rtl/ojv_fifo.v build/eqy/gold/d95127f/rtl/ojv_ram_1r1w.v build/eqy/gold/d95127f/rtl/ojv_secded_enc.v build/eqy/gold/d95127f/rtl/ojv_secded_dec.v
+read_verilog -Ibuild/eqy/gold/d95127f/rtl build/eqy/gold/8ba3e49/rtl/ojv_rtrk.v
 prep -top ojv_rtrk
 flatten
 opt_clean -purge
 
 [gate]
-read_verilog -Irtl rtl/ojv_fifo.v rtl/ojv_ram_1r1w.v rtl/ojv_secded_enc.v rtl/ojv_secded_dec.v
-read_verilog -Irtl rtl/ojv_wdog_tick.v rtl/ojv_rtrk.v
+read_verilog -Ibuild/eqy/gold/d95127f/rtl build/eqy/gold/d95127f/rtl/ojv_fifo.v build/eqy/gold/d95127f/rtl/ojv_ram_1r1w.v build/eqy/gold/d95127f/rtl/ojv_secded_enc.v build/eqy/gold/d95127f/rtl/ojv_secded_dec.v
+read_verilog -Ibuild/eqy/gold/d95127f/rtl build/eqy/gold/d95127f/rtl/ojv_wdog_tick.v build/eqy/gold/d95127f/rtl/ojv_rtrk.v
 prep -top ojv_rtrk
 flatten
 opt_clean -purge

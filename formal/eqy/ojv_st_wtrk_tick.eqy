@@ -2,13 +2,13 @@
 # tracker of commit 8ba3e49, at the product parameters. make eqy-splits
 # extracts the gold file.
 [gold]
-read_verilog -Irtl build/eqy/gold/8ba3e49/rtl/ojv_st_wtrk.v
+read_verilog -Ibuild/eqy/gold/d95127f/rtl build/eqy/gold/8ba3e49/rtl/ojv_st_wtrk.v
 prep -top ojv_st_wtrk
 flatten
 opt_clean -purge
 
 [gate]
-read_verilog -Irtl rtl/ojv_st_wtrk.v rtl/ojv_wdog_tick.v
+read_verilog -Ibuild/eqy/gold/d95127f/rtl build/eqy/gold/d95127f/rtl/ojv_st_wtrk.v build/eqy/gold/d95127f/rtl/ojv_wdog_tick.v
 prep -top ojv_st_wtrk
 flatten
 opt_clean -purge
