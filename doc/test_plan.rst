@@ -269,6 +269,8 @@ The reference model gives the outcomes. A line in ``rb_dbe`` is a hardware error
      - What it drives and checks
    * - ``ecc_rb_unit``, ``ecc_rb_segment``, ``ecc_rb_gather``
      - 30 rounds each of a unit-stride (also fault-only-first), segment (unit-stride and strided, 2 to 8 fields) or indexed load with random masks and policies. Single errors in random granules of random beats: data and completion unchanged, ``CE_RB`` equal to the number of corrected granules. A double error under a byte of a random active element: trap 19 at the lowest active element using the granule (trimmed for fault-only-first), log entries of cause 7 with the line and a read ID that carried the bad beat, ``IRQ_STATUS`` [2]. A double error in a granule that no active element uses: nothing changes and nothing is logged.
+   * - ``ecc_rb_empty_behind_carry``
+     - Eight rounds of a misaligned ``vle8`` of two lines and a ``vle8`` of one to eight elements from a granule with a double error on its first element. Once both reads are out, the second load's beat is made due one cycle after the first line of the first, so the line that keeps no byte meets the first load's carry in the write slot. The beats must come in that order, the second load must trap with cause 19 within 2,000 cycles, and the log holds one entry of cause 7 with its line.
    * - ``ecc_sd``
      - 36 ``vse`` ops at LMUL 8, masked or not, some misaligned or from a nonzero ``vstart``. A single or double error in one granule of one data slot, put in at capture, after completion with the commit held, or after commit with AWREADY held low. A single error changes nothing and counts once when every slot is read. A double error suppresses exactly the lines that have a strobed byte in the bad granule, each logged with cause 4 and its address; the memory keeps its old bytes there.
    * - ``ecc_oi_mask``

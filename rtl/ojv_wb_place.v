@@ -321,8 +321,10 @@ module ojv_wb_place #(
       s2_adv     = list_last;
       line_used  = list_last;
       chkw_event = list_last;
-    end else if (s2_valid_reg && s2_aligned_reg) begin
-      // A line cut short by a bad granule may have nothing left to write
+    end else if (s2_valid_reg && (s2_aligned_reg || !(lo_any || hi_any))) begin
+      // A line cut short by a bad granule may have nothing left to write. It
+      // leaves here, ahead of a carry of another tag, so that its own tag is
+      // checked for completion.
       w_valid    = hi_any;
       s2_adv     = 1'b1;
       line_used  = 1'b1;

@@ -2935,6 +2935,7 @@ task automatic run_test(string name);
     "ecc_rb_unit": {which, arg0} = {32'd720, 32'd0};
     "ecc_rb_segment": {which, arg0} = {32'd720, 32'd1};
     "ecc_rb_gather": {which, arg0} = {32'd720, 32'd2};
+    "ecc_rb_empty_behind_carry": which = 739;
     "read_wdog_bound": which = 721;
     "write_timeout": which = 722;
     "ecc_sd": which = 723;
@@ -3063,6 +3064,7 @@ bit test_body_done = 0;
 `OJV_TEST(72, test_scatter_trap_partial())
 `OJV_TEST(73, test_scatter_kill())
 `OJV_TEST(720, test_ecc_rb(test_a0))
+`OJV_TEST(739, test_ecc_rb_empty_behind_carry())
 `OJV_TEST(721, test_read_wdog_bound())
 `OJV_TEST(722, test_write_timeout())
 `OJV_TEST(723, test_ecc_sd())
@@ -3937,6 +3939,79 @@ task automatic test_ecc_rb(int kind);
       expect_status(32'h0, $sformatf("round %0d", round));
     end
   end
+  inj_clear();
+  rb_dbe.delete();
+endtask
+
+// A misaligned load leaves its first line in the carry register. The one line
+// of a second load comes back in the next cycle, with a double-bit error in the
+// granule of its first element, so nothing of it is written. That load must
+// still trap.
+task automatic test_ecc_rb_empty_behind_carry();
+  ecc_setup(0);
+  for (int round = 0; round < 8; round++) begin
+    int offset_a = 1 + $urandom_range(62);
+    int granule = 1 + round % 7;
+    int vl_b = 1 + $urandom_range(7);
+    longint unsigned base_a = region_addr(PAGE * (1 + round % 4) + 128 * $urandom_range(8) +
+                                          offset_a);
+    longint unsigned base_b = region_addr(PAGE * (6 + round % 4) + 128 * $urandom_range(8) +
+                                          8 * granule);
+    longint unsigned line_a0 = pm_line(base_a);
+    longint unsigned line_a1 = pm_line(base_a + 64);
+    longint unsigned line_b = pm_line(base_b);
+    longint unsigned at_a0 = 0, at_a1 = 0, at_b = 0;
+    bit timed = 0;
+    int traps_before;
+    elog_t entries[$];
+    int dropped;
+    ecc_round_start();
+    set_arch(0, random_vreg());
+    set_granule(rb_dbe, line_b, granule);
+    rd_hold.delete();
+    rd_hold[line_a0] = 60;
+    rd_hold[line_b] = 60;
+    rd_hold[line_a1] = 150;
+
+    traps_before = traps;
+    pm_log_start();
+    push(mk_op(0, UMOP_NORMAL, 8, 8, 8, 64, 0, 1, 0, 0, base_a, 16));
+    push(mk_op(0, UMOP_NORMAL, 8, 8, 8, vl_b, 0, 1, 0, 0, base_b, 24));
+
+    // Once both reads are out, B's beat is due one cycle after A's first
+    for (int w = 0; w < 500 && !timed; w++) begin
+      int id_a0 = -1, id_b = -1;
+      @(negedge clk);
+      for (int i = 0; i < 64; i++) begin
+        if (u_axi.reads[i].busy && u_axi.reads[i].line == line_a0) id_a0 = i;
+        if (u_axi.reads[i].busy && u_axi.reads[i].line == line_b) id_b = i;
+      end
+      if (id_a0 >= 0 && id_b >= 0) begin
+        u_axi.reads[id_b].due = u_axi.reads[id_a0].due + 1;
+        timed = 1;
+      end
+    end
+    if (!timed) fail($sformatf("round %0d: the reads of both loads did not go out", round));
+    pm_wait_ops_done(2000, $sformatf("round %0d", round));
+    pm_log_stop();
+
+    foreach (u_axi.r_log[k]) begin
+      if (u_axi.r_log[k].line == line_a0) at_a0 = u_axi.r_log[k].at;
+      if (u_axi.r_log[k].line == line_a1) at_a1 = u_axi.r_log[k].at;
+      if (u_axi.r_log[k].line == line_b) at_b = u_axi.r_log[k].at;
+    end
+    if (!(at_a0 != 0 && at_b == at_a0 + 1 && at_a1 > at_b))
+      fail($sformatf("round %0d: beats at %0d (A first), %0d (B), %0d (A second)", round, at_a0,
+                     at_b, at_a1));
+    if (traps != traps_before + 1)
+      fail($sformatf("round %0d: %0d traps, expected the one of B", round, traps - traps_before));
+    drain();
+    elog_drain(entries, dropped);
+    if (entries.size() != 1 || entries[0].cause != 7 || entries[0].addr != line_b << 6)
+      fail($sformatf("round %0d: log%s, expected cause 7 at %h", round, elog_str(entries),
+                     line_b << 6));
+  end
+  rd_hold.delete();
   inj_clear();
   rb_dbe.delete();
 endtask
