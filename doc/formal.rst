@@ -39,7 +39,7 @@ The harness must know which tag and which pass each AR belongs to without lookin
 
 The R data of the watched line is the byte ``0x5A`` repeated, and every other beat is zero. ``ojv_wb`` only moves, rotates and merges bytes, and the harness ties ``fl_data`` to all ones, so a byte ``0x5A`` under an asserted byte enable on ``m_vrfw_*`` can only come from the watched line. This holds for list lines too, whose pieces are free inputs: wherever a piece puts the watched bytes, they still carry the mark. One watched fill is marked the same way by bit 6 of its register number, which no line uses because line registers are held to 1 to 15. For example, a watched line with ``ld_reg`` = 5, ``ld_rot`` = 3 and bytes 0 and 1 active must show up as bytes 13 and 14 of register 4 and nowhere else.
 
-Buffer errors are injected between the two units. Every read of the reassembly buffer (``rb_rd_en``) picks up to two bit positions per 72-bit granule, data or check bits, and the read data and check bits carry those flips until the next read, as they would from a bad RAM cell. One flip is corrected by the decoder, two make the granule uncorrectable. Overlapping list pieces OR their bytes together, so two flipped data bytes could forge the mark. The ``bytes`` proof therefore flips check bits only, which still reaches both the correction and the double-bit path without touching the data. The ``kill`` and ``progress`` proofs run without flips (see Results).
+Buffer errors are injected between the two units. Every read of the reassembly buffer (``rb_rd_en``) picks up to two bit positions per 72-bit granule, data or check bits, and the read data and check bits carry those flips until the next read, as they would from a bad RAM cell. One flip is corrected by the decoder, two make the granule uncorrectable. Overlapping list pieces OR their bytes together, so two flipped data bytes could forge the mark. The ``bytes`` proof therefore flips check bits only, which still reaches both the correction and the double-bit path without touching the data. The ``kill`` proof runs without flips (see Results).
 
 The ``dbe`` proof follows the watched line by position instead of by value. The watched line writes registers 15 and 14 and nothing else does, so every byte written there is one of its bytes. Line byte k lands at position ``16 + k - rot`` of the two registers taken as one (positions 0 to 31), and position p belongs to element ``ld_elem + (p >> EEW) - (p0 >> EEW)``, where p0 is the position of the first active byte. The trap element is that of the lowest active byte in a bad granule. For example, with ``rot`` = 4, EEW = 2 (4-byte elements), ``ld_elem`` = 1, bytes 4 to 15 active and granule 1 (bytes 8 to 15) bad, the first active byte lands at position 16 (element 1), the first bad byte at position 20 (element 2), so the line may write positions 16 to 19 only and the pass traps at element 2.
 
@@ -82,7 +82,7 @@ Properties
      - A completion on ``m_cpl_*`` names a held tag that has had none, so a tag never completes twice and never after its kill cycle. ``disp`` broadcasts exactly the kill set of the model one cycle after the kill. ``disp`` hands each op on once, to ``ord`` or to its own completion. Every held op without a completion is in exactly one place: a queue entry, the decode stage, ``ord`` or ``wb`` before their offer is granted, or the output register of the arbiter. A granted offer is on ``m_cpl_*`` in the next cycle unless a kill in the grant cycle or the next one removes it.
      - ``ojv_lsu_chk``: ``a_cpl_held``, ``a_cpl_once``, ``a_kill_set``, ``a_handoff_once``, ``a_disp_cpl_once``, ``a_ord_offer``, ``a_wb_offer``, ``a_grant_out``. ``ojv_disp_chk`` checks the queue against its reference queue.
 
-We chose 16 cycles as our estimate of the worst case in ``progress``: up to four lines of other passes ahead in the beat queue, two write slots per line when a carry of another tag goes first, the two readiness stages, and the completions of the other three tags queued ahead. A limit of 8 already fails 14 cycles after reset.
+We chose 16 cycles as our estimate of the worst case in ``progress``: up to four lines of other passes ahead in the beat queue, two write slots per line when a carry of another tag goes first, the two readiness stages, and the completions of the other three tags queued ahead. A limit of 8 already fails 14 cycles after reset. A double-bit error needs no extra write slot, because a line that keeps no byte leaves the rotated-line stage without one, so the same limit holds with buffer flips.
 
 In simulation ``a_ord_offer`` and ``a_wb_offer`` check that the real ``ord`` and ``wb`` keep the contract that the ``once`` proof assumes of them. The place invariant reads the queue of ``ojv_disp`` and has no SVA of its own; in simulation its parts are the handoff, offer and grant assertions above and the reference queue of ``ojv_disp_chk``.
 
@@ -96,7 +96,7 @@ These are assumed in the read harness, and nothing else:
 - Per tag, a pass sends lines and fills, then one end pulse, and nothing more until it completes or is killed. The end pulse may come with the last line.
 - A kill may name any set of tags (held or not) and may meet a line, fill or end pulse of a killed tag in the same cycle.
 - An R beat arrives only for an ID whose AR has been accepted, once per AR, with ``rlast`` set. ``RRESP`` and the read watchdog limit ``rd_wdog_limit`` are free in every proof.
-- A reassembly buffer read carries at most two flipped bits per granule, in check bits only for ``bytes`` and none for ``kill`` and ``progress``.
+- A reassembly buffer read carries at most two flipped bits per granule, in check bits only for ``bytes`` and none for ``kill``.
 - Lines have a nonzero byte mask and registers 1 to 15. ``ld_eew`` is free. Error elements take 2-bit values.
 - ``ld_list``, ``ld_ord`` and ``ld_pieces`` are free, held with the rest of the line while it waits. Fills have a nonzero byte mask and all-ones data, and no restore runs (``ri_valid`` and ``rs_req_ready`` are tied low, ``fl_restore`` is tied low).
 - ``bytes`` only: contiguous lines, and the lines of one pass share their rotation and use distinct registers, so no two lines of a pass write the same register byte (true for every contiguous walk of the AGU).
@@ -146,10 +146,10 @@ The table gives the run of ``make formal`` inside ``.ci/run`` in a clean clone o
      - 12
      - 72 s
      - pass
-   * - ``progress`` (no buffer flips)
+   * - ``progress``
      - abc bmc3
      - 26
-     - 64 s
+     - 58 s
      - pass
    * - ``dbe``
      - abc bmc3
@@ -179,13 +179,17 @@ The table gives the run of ``make formal`` inside ``.ci/run`` in a clean clone o
 
 The whole target took about two minutes there. It has not been timed on a 2-core machine, where the ten tasks run two at a time. ``once_late_reuse`` (not in ``make formal``) passed at depth 14 in an earlier run on a loaded machine.
 
-With buffer flips ``kill`` took about 15 minutes for cycle 9 alone and was stopped there, and ``progress`` reported a failure at cycle 22 whose trace did not finish replaying in time, with the read watchdog limit held to 0 or at least 4 as well, so the failure does not come from a timeout. Both therefore run without flips, and the ``progress`` failure with flips is open (known issues below). 
+The ``progress`` row is from a later run with buffer flips, on the RTL with the fix described under A fault found by ``progress``. It was run alone with ``sby`` as under Running, on the shared 8-core machine at a load average near 23, and took 58 s of wall time and 48 s of CPU. The other rows are from the release run, before that fix. On the fixed RTL ``life``, ``kill``, ``cpl``, ``bytes`` and ``dbe`` were run again the same way at the depths above and passed in 65, 160, 142, 105 and 182 s at load averages of 20 to 30.
+
+``progress`` with flips stays at depth 26 because each further cycle costs about three times the one before. In a run at depth 28 at a load average near 30, ``abc bmc3`` finished steps 24 to 27 after 28, 66, 285 and 966 s, and the task took 997 s of wall time. It passed, but depth 27 would leave little room inside the 500-second limit on a busy machine, and depth 28 does not fit. The first run at depth 28 failed at cycle 27, with and without flips. That was a harness fault: when the timeout entry of a read ID was popped in the same cycle as its late beat arrived, the harness counted the line's beat as returned twice, so the wait of its pass started while another line of the pass had not even sent its AR. The harness now counts the timeout entry only when the beat of that ID does not arrive in the same cycle, and the depth-28 run above is on the corrected harness.
+
+``kill`` runs without flips. With flips in data and check bits it fails at cycle 9 in a harness fault: the flipped data bytes of a list line whose pieces overlap OR together into the watched byte ``0x5A``, although no watched line exists, as for ``bytes`` above. With flips in check bits only, as in ``bytes``, ``abc bmc3`` at a load average near 25 finished step 9 after 314 s and step 10 after 316 s, and had not finished step 11 when it was stopped 11 minutes later. It reached depth 11, and depth 14 does not fit in the limit.
 
 No proof is unbounded. The ``_pdr`` tasks of both ``.sby`` files run the same properties in abc pdr. ``life``, ``kill``, ``cpl`` and ``progress`` ran to the 290-second limit without converging in an earlier run (``bytes`` and ``dbe`` were not tried), and ``once_pdr`` also ran to its limit without converging, so they are not part of ``make formal``. ``smtbmc`` with yices, bitwuzla or boolector reached fewer steps than ``abc bmc3`` in the same time, also for ``once``.
 
 The depths cover these cases. A line accepted in the first cycle after reset completes at the earliest in cycle 10, so ``cpl``, ``bytes`` and ``dbe`` cover passes of one or two lines with kills and other tags' traffic around them, and ``dbe`` reaches the completion of a pass whose line has a bad granule. ``life`` is deep enough for all four IDs to be used and a freed one to be issued again. In ``once`` an op accepted in cycle 1 completes from ``disp`` in cycle 4 and from ``ord`` or ``wb`` in cycle 5 at the earliest, so depth 14 covers four ops in flight with a full queue, a kill among them, a tag dispatched again in the cycle after its kill and the completion of that second op.
 
-``once`` found a fault in the kill filter of the earlier RTL, described below. The other counterexamples met while the harnesses were written were harness faults.
+``once`` found a fault in the kill filter of the earlier RTL, and ``progress`` with buffer flips a hang in ``wb``, both described below. The other counterexamples met while the harnesses were written were harness faults, including the two named above.
 
 To show that the bounded proofs can fail, we applied one fault at a time to a copy of the RTL and ran the proof. The first five rows are from before list lines and ordered reads were added, at depth 14 (``life``), 13 (``kill``) or 12 (the others).
 
@@ -231,10 +235,26 @@ The change of L6 took that filter out: the output register drives ``m_cpl_*`` di
 
 The harness assumes the core's rule that it never kills a committed tag. With the present RTL such a kill names a tag that is no longer held and has no effect, as ``doc/interface.rst`` says, but the proof does not cover it.
 
+A fault found by ``progress``
+-----------------------------
+
+With buffer flips, ``progress`` failed at cycle 22 on the RTL before the fix below. The trace, replayed with ``yosys-smtbmc`` from the ``abc bmc3`` witness, runs as follows:
+
+- Cycle 2: a line of tag 0 is accepted, with bytes 0, 2, 10 and 15 active, rotation 3 and 2-byte elements. Cycle 3: the end pulse of tag 0. In cycle 4 ``ojv_wb_cpl`` checks tag 0 for its end pulse and finds one line outstanding.
+- Cycle 5: the beat of tag 0's line arrives. In cycle 6 ``wb`` reads its slot, and the read carries two flipped bits in granule 0, which holds the first active byte. The trap element is that of byte 0, so ``ojv_wb_dbe`` keeps no byte of the line.
+- Cycle 8: a misaligned line of tag 1 leaves its upper part in the carry register. Cycle 9: tag 0's line is in the rotated-line stage, and the write slot takes the branch for a carry of another tag. The carry is written with a readiness check for tag 1, and tag 0's line is counted off in the same cycle without a check of its own tag.
+- Nothing touches tag 0 again. Its count is zero and its pass has ended, but it is never queued for completion, so the load hangs. The wait counter of tag 0 reaches 16 in cycle 22.
+
+The flips in this trace come from one read of the slot, as a bad RAM cell would give them, and no other assumption is involved, so the fault is in the RTL. Without a double-bit error a contiguous line always has a byte for the carry or for its own write, which is why the proof without flips did not see it.
+
+The fix in ``ojv_wb_place`` sends a line that has nothing left to write through the branch of aligned lines, ahead of any carry. That branch checks the line's own tag and leaves the carry in place for its own tag's check. The top-level test ``ecc_rb_empty_behind_carry`` reproduces the case at the ports: the beat of a load whose first element lies in a granule with a double-bit error is made due one cycle after the first beat of a misaligned load of another tag. Before the fix it failed in its first round (the load was still held after 2,000 cycles), and after it all eight rounds pass, each with a trap of cause 19 and one log entry.
+
 Known issues
 ------------
 
-``progress`` with buffer flips is open, as said under Results.
+``kill`` is not proved with buffer flips, as said under Results.
+
+The SVA twin of ``progress`` (``a_cpl_in_time`` in ``formal/ojv_formal_sva.sv``) restarts its window in every cycle in which the completion arbiter does not raise ``wcpl_ready``, and the arbiter raises it only with a grant. A load that never offers its completion therefore never fails the assertion. In the run of ``ecc_rb_empty_behind_carry`` on the RTL before the fix the load hung and the assertion stayed silent, and the test found the hang by its own time limit. Restarting only on an offer that is not taken would need limits for list lines, restores and held AGU requests that the top-level tests have not been run against.
 
 What is not proved
 ------------------

@@ -9,7 +9,7 @@
 // CHECK_BYTES, CHECK_PROGRESS or CHECK_DBE to select the assertions of one
 // proof. The read watchdog limit is free, and the reassembly buffer read may
 // carry up to two flipped bits per granule (check bits only in the bytes
-// proof, none in the kill and progress proofs).
+// proof, none in the kill proof).
 `include "ojv_defs.vh"
 
 module ojv_rtrk_wb_formal #(
@@ -553,11 +553,14 @@ module ojv_rtrk_wb_formal #(
             (tout_pop && !id_dead_reg[rb_id] && id_tag_reg[rb_id] == t)) begin
           lines_reg[t] <= lines_reg[t] - 1'b1 + {{(CNT_W - 1) {1'b0}}, (ld_fire && ld_t == t)};
         end
+        // Beats still due. A timeout entry can be popped in the cycle in
+        // which the late beat of its ID arrives, and then only the beat counts.
         due_reg[t] <= due_reg[t] + {{(CNT_W - 1) {1'b0}}, (ld_fire && ld_t == t)} -
             {{(CNT_W - 1) {1'b0}},
              (beat && !id_dead_reg[r_idx] && !id_tout_reg[r_idx] && id_tag_reg[r_idx] == t)} -
             {{(CNT_W - 1) {1'b0}},
-             (tout_pop && !id_dead_reg[rb_id] && !id_got_reg[rb_id] && id_tag_reg[rb_id] == t)};
+             (tout_pop && !id_dead_reg[rb_id] && !id_got_reg[rb_id] && !(beat && r_idx == rb_id) &&
+              id_tag_reg[rb_id] == t)};
         if (wbe_end_valid && end_t == t) fof_reg[t] <= wbe_end_fof;
 
         // Errors of the pass other than the watched line's
@@ -642,16 +645,13 @@ module ojv_rtrk_wb_formal #(
     if (rst_n) begin
       // A flipped bit lies inside its granule. The bytes proof follows the
       // watched data by its value, and overlapping list pieces OR their
-      // bytes, so there the flips hit check bits only. With flips the kill
-      // proof did not get past cycle 9 in 15 minutes, and progress failed
-      // at cycle 22 without a trace in time, so both run without them.
+      // bytes, so there the flips hit check bits only. The kill proof has
+      // the same forgery, and with check-bit flips alone it spent over five
+      // minutes on cycle 9, so it runs without flips.
       for (k = 0; k < GRANS; k = k + 1) begin
         if (ecc_flip_a[k]) assume (ecc_pos_a[k*7+:7] < CODE_W);
         if (ecc_flip_b[k]) assume (ecc_pos_b[k*7+:7] < CODE_W);
 `ifdef CHECK_KILL
-        assume (!ecc_flip_a[k] && !ecc_flip_b[k]);
-`endif
-`ifdef CHECK_PROGRESS
         assume (!ecc_flip_a[k] && !ecc_flip_b[k]);
 `endif
 `ifdef CHECK_BYTES

@@ -141,7 +141,7 @@ The last `.ci/run` in a clean clone of this release ran on the 8-core machine wi
 - Layout sign-off is not done. No run of `make pnr` has finished: `ord`, `xlat` and `disp` were started and stopped before the end of routing, and the other runs of the split have not been started. `ord` missed setup at WC by 4.8 ps after global routing on `st_alloc_split`, an output that `ojv_ord` computes from its op-record input in the same cycle, so that path gets both 30% port delays in a unit run; it is a first attempt and has not been fixed. The wiring of `ojv_agu` and `ojv_lsu` between the laid-out parts is in no run.
 - `make synth` has not finished on the RTL of this release (one run ran out of memory on the loaded machine, a second was stopped to free it), so the synthesis figures above come from the previous release's RTL, and the port-to-port check of `make synth` has not run on the full netlist. The Yosys search of the elaborated RTL finds no path from an input to an output other than the reset gating (doc/synthesis.rst).
 - `make netlist` (one top-level test on the synthesized netlist and the exit from reset from X in Icarus) has been run only on a small test netlist and on the RTL, not on the full-size netlist of `make synth`, so its run times are not known.
-- The formal proofs are bounded (depths 12 to 28, doc/formal.rst); none is unbounded, because abc pdr did not converge on them. `kill` and `progress` run without double-bit errors in the buffer; with them, `kill` does not reach cycle 10 within its limit and `progress` reported a failure at cycle 22 whose trace has not been examined, so progress with double-bit errors is not proved. `dbe` covers contiguous lines only.
+- The formal proofs are bounded (depths 12 to 28, doc/formal.rst); none is unbounded, because abc pdr did not converge on them. `progress` runs with buffer errors at depth 26, and its failure at cycle 22 was a hang of a load whose last line a double-bit error left with no byte to write, fixed in `ojv_wb_place`. `kill` runs without buffer errors, because with them it does not reach depth 14 within its limit. The simulation twin of `progress` cannot fire on a load that never offers its completion. `dbe` covers contiguous lines only.
 - Ordered indexed loads issue one read at a time and ordered indexed stores one write at a time: `vloxei64` with random indices runs at 0.016 elements per cycle and `vsoxei64` at 0.045 (`make test`). No target covers them.
 - A dense strided or segment line that holds more than eight pieces is read once per eight pieces: `vlseg2e32`, `vlseg4e16` and `vlseg8e8` at LMUL 1 read each line 2, 4 and 8 times (`make test`). A strided pass that starts at vstart > 0 spends 10 cycles on vstart x stride. No target covers these cases.
 - A TLB credit comes back in the cycle after its reply, so that `s_tlb_valid` has no path to `m_tlb_valid` (review row L7). With a TLB that answers in 4 cycles the random gather runs at 0.836 elements per cycle, below the 0.85 that the target asks with the 2-cycle TLB it assumes (0.977 there).
