@@ -650,6 +650,9 @@ task automatic test_reset_in_flight();
         repeat ($urandom_range(3)) @(negedge clk);
       end
       2: begin
+        // Commits wait until the kill is driven, because an op committed
+        // between the choice and the kill could no longer be killed
+        commit_hold = 1;
         for (int n = 0; n < 6; n++) push(random_op(REGION_VA, REGION_PAGES * PAGE, 0));
         while (rob.size() < 2 || !rob[rob.size()-1].accepted) begin
           @(posedge clk);
@@ -661,6 +664,7 @@ task automatic test_reset_in_flight();
           @(negedge clk);
           if (++waited > 4000) fail($sformatf("%s: the kill was never driven", what));
         end
+        commit_hold = 0;
       end
       default: begin
         commit_hold = 1;
