@@ -75,6 +75,8 @@ Outside CI:
 | `make soak` | the random top-level tests that `dv/soak.sh` lists, each on 100 consecutive seeds from `SOAK_SEED` (default 1000) that no CI list runs, `JOBS` at a time; it fails as `make test` does, and the logs of failing runs stay in `build/soak/logs` |
 | `make eqy-splits` | eqy proofs that the module splits of this release, and the earlier move of the xlat queue state into `ojv_xlat_pend`, left the logic unchanged (needs the git history) |
 
+`make soak` ran once, on the RTL before this release's two fixes (the element engine's setup IDs, review row L8, and the wb hang of doc/formal.rst), with `SOAK_COUNT=50` stopped after seed 1036: 480 of 481 runs passed, and the one failure (`reset_ecc_state` seed 1001) was a testbench fault, since fixed. On the released RTL the same tests but `reset_ecc_state` ran on seeds 3000 to 3013 from the `make test` build, outside `make soak`: 167 of 168 passed. `reset_in_flight` seed 3009 failed in the test, which asked the core model to kill an op that was committed before the kill could be driven; the test now holds commits until the kill is driven, and that seed (now in the list) and seeds 1, 2 and 3000 to 3004 pass. The full 100 seeds have not run on this RTL.
+
 `make eqy-splits` proved every one of its nine runs equivalent, 9,091 partitions in all, in 42 minutes with two jobs per run on the shared machine (doc/formal.rst): the splits of `ojv_wb`, `ojv_ord`, `ojv_xlat`, `ojv_st_cap` and `ojv_agu_contig`, the piece fields of `ojv_agu_elem_pipe`, the tick counters of both trackers moved into `ojv_wdog_tick`, and the move into `ojv_xlat_pend`.
 
 `.ci/run` installs what the flow needs with apt and calls `make ci`. The co-simulation of the requirements names Spike, which is not served by this machine's package registries, so it runs QEMU 10 (`qemu-riscv64`, RVV 1.0 at VLEN 512) in its place (doc/cosim.rst).
@@ -127,26 +129,34 @@ The figures below have no target. They measure the cases that the known issues n
 | WNS / failing endpoints | 0 / 0 (worst slack +74.7 ps, `s_kill_tag` to `m_cpl_valid`) | `make synth` |
 | Worst slack of paths from `rst_n` | +154.0 ps | `make synth` |
 
-These synthesis figures come from the RTL of the previous release. Since then the path from `s_kill_tag` to `m_cpl_valid` (its worst endpoint above) and the path from `s_tlb_valid` to `m_tlb_valid` were removed, five modules were split without a change of logic, and the identification register changed. `make synth` on the RTL of this release did not finish (doc/synthesis.rst), so this release has no synthesis figures of its own, and the new port-to-port check of `make synth` has not yet run on the full netlist.
+These synthesis figures come from the RTL of the previous release. Since then the path from `s_kill_tag` to `m_cpl_valid` (its worst endpoint above) and the path from `s_tlb_valid` to `m_tlb_valid` were removed, five modules were split without a change of logic, and the identification register changed. `make synth` on the RTL of this release did not finish (doc/synthesis.rst): a run on the RTL before this release's two fixes stopped at its 90-minute limit in the ABC mapping, with the machine's load average near 25, and a second run with a 4-hour limit was stopped unfinished to free memory for the final CI check. So this release has no synthesis figures of its own, and the new port-to-port check of `make synth` has not yet run on the full netlist.
 
-Layout (`make pnr`) runs unit by unit from one config and SDC at the 2350 ps clock, each run under 50,000 cells: `disp`, `ord`, `xlat`, `rtrk`, `regs`, the parts of `ojv_agu` and `cpl_arb` at product size, `wb` at VLEN 128 with 16 read IDs and `st` at VLEN 128 with 8 write-tracker entries (doc/synthesis.rst, Layout). No run of the split has finished yet, so there are no layout figures:
+Layout (`make pnr`) runs unit by unit from one config and SDC at the 2350 ps clock, each run under 50,000 cells: `disp`, `ord`, `xlat`, `rtrk`, `regs`, the parts of `ojv_agu` and `cpl_arb` at product size, `wb` at VLEN 128 with 16 read IDs and `st` at VLEN 128 with 8 write-tracker entries (doc/synthesis.rst, Layout). Two runs of the split have finished and pass every check of `syn/pnr_check.py`, on RTL that this release did not change:
 
-| Run | Cells after synthesis | Furthest step reached | Figure there | Make target |
-| --- | --- | --- | --- | --- |
-| `ord` | 27,588 | detailed routing, unfinished when stopped | WC setup −4.8 ps after global routing (repair left 3 endpoints, `st_alloc_split`) | `make pnr-ord` |
-| `xlat` | 36,060 | global routing, stopped | none | `make pnr-xlat` |
-| `disp` | 14,980 instances at placement | global routing, stopped | none | `make pnr-disp` |
+| Run | Cells | Area | WC setup / hold | BC setup / hold | Unrouted nets / DRC | Wall time | Make target |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| `regs` | 3,224 | 405.9 µm² | +587.2 / +5.5 ps | +862.9 / +22.1 ps | 0 / 0 | 31 min | `make pnr-regs` |
+| `cpl_arb` | 1,016 | 105.7 µm² | +323.8 / +29.0 ps | +669.8 / +38.5 ps | 0 / 0 | 17 min | `make pnr-cpl_arb` |
 
-The `ord` and `xlat` runs used the RTL before this release's module splits and kill-path change (the logic of `ojv_ord` is the same; `ojv_xlat` has since changed its TLB credit), and `disp` the RTL of this release. All three ran beside the rest of the work on one loaded machine and were stopped to free it, so their run times say nothing.
+Cells leave out fill and tap cells. These runs shared the 8-core machine with up to four other flow runs and the simulation work, so their wall times are long. The other runs have not finished:
+
+| Run | Furthest step reached | Make target |
+| --- | --- | --- |
+| `disp` | detailed routing, still running when this release was cut | `make pnr-disp` |
+| `ord` | detailed routing, still running when this release was cut; the RTL now registers `st_alloc_split` inside `ojv_ord`, which removes the feed-through that missed WC setup by 4.8 ps in the earlier attempt | `make pnr-ord` |
+| `wb`, `rtrk` | clock tree synthesis, still running when this release was cut | `make pnr-wb`, `make pnr-rtrk` |
+| `xlat`, `st`, `agu_porta`, `agu_lfill`, `agu_coal`, `agu_contig`, `agu_elem`, `agu_elem_rest` | not started in this release | |
+
+`ojv_agu` whole is not laid out. At VLEN 128, the smallest size that keeps every stage, the flow's synthesis step gives 87,236 cells, well past the 50,000 that one run may hold, so its own logic (pass choice between the engines, the line-stream and fill muxes, the restore sequencing) is in no run.
 
 ## CI time
 
-The last `.ci/run` in a clean clone of this release ran on the 8-core machine with a layout run of three threads beside it for its first 37 minutes: lint and elab, the six unit testbenches (about 13 minutes, most of it the build of the st testbench), 184 top-level runs passed (testbench build 150 s, runs 168 s), the synthesis build and the co-simulation passed, all ten proofs passed in about 2 minutes, coverage 100.0% of line and 99.7% of branch points (1,073 of 1,076) with 34 of 34 cover points, and all 39 mutant rows settled (33 killed, 4 proved equivalent by eqy, the 2 waivers). It took 51 minutes in all (3,071 s), with 178 minutes of user and 16 of system CPU time, against the half hour the requirements aim at. It has not been timed on a 2-core machine (`taskset -c 0,1`).
+A clean-clone `.ci/run` of this release's RTL (the commit before the `reset_in_flight` test change; later commits change that test and documents only) was started on the 8-core machine, as root with an empty HOME, beside four layout runs and the other work of the release (load average near 20). Lint, elab, the review check, the six unit testbenches and the 192 top-level runs passed in its first 41 minutes, the top-level runs taking 558 s after a 384 s build. It had not finished when this release was cut, so this release has no figure for a whole run. The last whole run, of the previous release, took 51 minutes on 8 cores (3,071 s, 178 minutes of user and 16 of system CPU time) with a layout beside it, and 98 minutes under `taskset -c 0,1` with other runs on the remaining cores. The coverage figure in the results table comes from that run.
 
 ## Known issues
 
-- Layout sign-off is not done. No run of `make pnr` has finished: `ord`, `xlat` and `disp` were started and stopped before the end of routing, and the other runs of the split have not been started. `ord` missed setup at WC by 4.8 ps after global routing on `st_alloc_split`, an output that `ojv_ord` computes from its op-record input in the same cycle, so that path gets both 30% port delays in a unit run; it is a first attempt and has not been fixed. The wiring of `ojv_agu` and `ojv_lsu` between the laid-out parts is in no run.
-- `make synth` has not finished on the RTL of this release (one run ran out of memory on the loaded machine, a second was stopped to free it), so the synthesis figures above come from the previous release's RTL, and the port-to-port check of `make synth` has not run on the full netlist. The Yosys search of the elaborated RTL finds no path from an input to an output other than the reset gating (doc/synthesis.rst).
+- Layout sign-off is not done. Of the runs of the split only `regs` and `cpl_arb` have finished (both pass); `disp`, `ord`, `wb` and `rtrk` were still running when this release was cut, and `xlat`, `st` and the six AGU parts have not been started. `ojv_agu` whole (87,236 cells at VLEN 128) and the wiring of `ojv_lsu` between the laid-out units are in no run. A unit run gives a path that crosses the unit from an input to an output both 30% port delays; `ojv_ord`, `ojv_xlat`, `ojv_disp`, `ojv_cpl_arb` and `ojv_agu_contig` still have such paths (kill and ready feed-throughs), which are timing risks for their runs.
+- `make synth` has not finished on the RTL of this release: one run stopped at its 90-minute limit in the ABC mapping on the loaded machine and a second was stopped to free memory (the release before had one run killed by the out-of-memory killer and one stopped). So the synthesis figures above come from the previous release's RTL, and the port-to-port check of `make synth` has not run on the full netlist. The Yosys search of the elaborated RTL finds no path from an input to an output other than the reset gating (doc/synthesis.rst).
 - `make netlist` (one top-level test on the synthesized netlist and the exit from reset from X in Icarus) has been run only on a small test netlist and on the RTL, not on the full-size netlist of `make synth`, so its run times are not known.
 - The formal proofs are bounded (depths 12 to 28, doc/formal.rst); none is unbounded, because abc pdr did not converge on them. `progress` runs with buffer errors at depth 26, and its failure at cycle 22 was a hang of a load whose last line a double-bit error left with no byte to write, fixed in `ojv_wb_place`. `kill` runs without buffer errors, because with them it does not reach depth 14 within its limit. The simulation twin of `progress` cannot fire on a load that never offers its completion. `dbe` covers contiguous lines only.
 - Ordered indexed loads issue one read at a time and ordered indexed stores one write at a time: `vloxei64` with random indices runs at 0.016 elements per cycle and `vsoxei64` at 0.045 (`make test`). No target covers them.
@@ -158,5 +168,6 @@ The last `.ci/run` in a clean clone of this release ran on the 8-core machine wi
 - The co-simulation runs QEMU in place of Spike, on three fault-free programs with vstart 0; traps, kills and vstart > 0 are not co-simulated (doc/cosim.rst).
 - A write to `CE_*` or to `IRQ_STATUS` [1] in the cycle of a new event keeps that cycle's count (the event wins), and a dropped cause-7 error sets only `IRQ_STATUS` [1], not [2].
 - Environment faults. A compliant environment answers every AR with one R beat and every AW with one B response within the watchdog limits, and none of the cases below happens then. A B response that never comes leaves its write-tracker entry allocated until reset, and a later write that shares a strobed byte of that line never goes out (logged as cause 3, write timeout). A read beat that never comes leaves its ID allocated in the same way (the load traps with an access fault), and an ordered gather behind it waits. After a write timeout its store leaves the op table before the late B, so a younger load held by that store may read the line as it was before the write (doc/interface.rst, Ordering).
+- Checker gaps. `a_aw_store_live` in the st checker follows op-table entries, not their generations, so a stale item of a killed store taken after its entry is reused would pass it; no such fault is known. Nothing ties a store's items to its own operands: the new AGU assertions `a_setup_id_distinct` and `a_setup_landing_owned` cover the setup IDs of review row L8, and they are not proved (a harness of `ojv_agu_elem_setup` alone would need a depth of about 20; doc/formal.rst). The fill generator's ID in the address pipe is not kept clear of IDs still in flight; by reasoning this can only hold back the last beat of a pass, which no test shows.
 - The equivalence proofs of mutant rows `M42` and `M44` compare the mutated register's next value only where its valid bit is set. That every read of those registers is gated by that bit is argued in doc/mutants.rst, not proved.
-- CI time: the last clean-clone `.ci/run` took 51 minutes on the 8-core machine with a layout run beside it, against the half hour that the requirements aim at. It has not been timed with `taskset -c 0,1`; its 194 minutes of CPU time suggest that a 2-core machine would need over 90 minutes, close to the 120-minute limit of CI. The unit testbench build of st (about 13 minutes) and the mutant builds are the largest parts.
+- CI time: the last whole clean-clone `.ci/run` (previous release) took 51 minutes on 8 cores and 98 minutes under `taskset -c 0,1`, against the half hour that the requirements aim at and the 90-minute aim on 2 cores; the 2-core run is within 22 minutes of the 120-minute limit of CI. The mutant step, a full Verilator build of the testbench per row and the eqy reruns of four rows, took 64 of the 98 minutes. No cut of it has landed yet, and this release's RTL has not been timed in a whole run (CI time above).
