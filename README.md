@@ -151,7 +151,7 @@ Cells leave out fill and tap cells. These runs shared the 8-core machine with up
 
 ## CI time
 
-A clean-clone `.ci/run` of this release's RTL (the commit before the `reset_in_flight` test change; later commits change that test and documents only) was started on the 8-core machine, as root with an empty HOME, beside four layout runs and the other work of the release (load average near 20). Lint, elab, the review check, the six unit testbenches and the 192 top-level runs passed in its first 41 minutes, the top-level runs taking 558 s after a 384 s build. It had not finished when this release was cut, so this release has no figure for a whole run. The last whole run, of the previous release, took 51 minutes on 8 cores (3,071 s, 178 minutes of user and 16 of system CPU time) with a layout beside it, and 98 minutes under `taskset -c 0,1` with other runs on the remaining cores. The coverage figure in the results table comes from that run.
+A clean-clone `.ci/run` of this release's RTL (the commit before the `reset_in_flight` test change; later commits change that test and documents only) was started on the 8-core machine, as root with an empty HOME, beside four layout runs and the other work of the release (load average near 20). Lint, elab, the review check, the six unit testbenches and the 192 top-level runs passed in its first 41 minutes, the top-level runs taking 558 s after a 384 s build. Then the synthesis build (1 passed), the co-simulation (3 passed), all ten proofs (PASS, 125 to 364 s each, `progress` with buffer errors in 132 s) and coverage (100.0% of line and 99.7% of branch points, 34 of 34 cover points) passed, about 54 minutes after the start. The mutant step was still running when this release was cut, so this release has no figure for a whole run. The last whole run, of the previous release, took 51 minutes on 8 cores (3,071 s, 178 minutes of user and 16 of system CPU time) with a layout beside it, and 98 minutes under `taskset -c 0,1` with other runs on the remaining cores.
 
 ## Known issues
 
