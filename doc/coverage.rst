@@ -39,7 +39,7 @@ No point is excluded. An exclusion goes in ``dv/coverage_waivers.txt``, one per 
 Results
 -------
 
-The figures below come from the ``make coverage`` step of one ``.ci/run`` in a clean clone on 8 cores, with list stores, SECDED, both watchdogs and the register map in the RTL. It merged 181 runs, the top-level runs of ``dv/tests/list.txt`` (no known issues were listed) and the five unit testbenches, and took 403 s in all, builds included. That run still built and ran the suite a second time for coverage, which ``make coverage`` no longer does.
+The figures below come from the ``make coverage`` step of a clean-clone ``.ci/run`` on 8 cores of the commit whose RTL is that of this release (later commits change one test and documents only). It merged 195 runs of ``make test`` in 3 s and took 46 s in all.
 
 .. list-table::
    :header-rows: 1
@@ -63,23 +63,32 @@ The figures below come from the ``make coverage`` step of one ``.ci/run`` in a c
      - 100.0% (15/15)
      - 100.0% (10/10)
    * - ``ojv_disp.v``
-     - 100.0% (34/34)
      - 100.0% (32/32)
+     - 100.0% (32/32)
+   * - ``ojv_ord_range.v``
+     - 100.0% (16/16)
+     - 100.0% (36/36)
+   * - ``ojv_ord_cpl.v``
+     - 100.0% (14/14)
+     - 100.0% (30/30)
    * - ``ojv_ord.v``
-     - 100.0% (28/28)
-     - 100.0% (90/90)
+     - 100.0% (15/15)
+     - 100.0% (34/34)
    * - ``ojv_agu_porta.v``
      - 100.0% (2/2)
      - 100.0% (8/8)
-   * - ``ojv_agu_contig.v``
+   * - ``ojv_agu_contig_image.v``
      - 100.0% (19/19)
-     - 100.0% (56/56)
+     - 100.0% (16/16)
+   * - ``ojv_agu_contig.v``
+     - 100.0% (4/4)
+     - 100.0% (42/42)
    * - ``ojv_agu_walk.v``
      - 100.0% (7/7)
      - 100.0% (36/36)
    * - ``ojv_agu_elem_setup.v``
-     - 100.0% (12/12)
-     - 100.0% (48/48)
+     - 100.0% (16/16)
+     - 100.0% (56/56)
    * - ``ojv_agu_elem_walk.v``
      - 100.0% (22/22)
      - 100.0% (40/40)
@@ -113,12 +122,21 @@ The figures below come from the ``make coverage`` step of one ``.ci/run`` in a c
    * - ``ojv_xlat_plist.v``
      - 100.0% (6/6)
      - 100.0% (14/14)
+   * - ``ojv_xlat_rel.v``
+     - 100.0% (14/14)
+     - 97.7% (43/44)
+   * - ``ojv_xlat_check.v``
+     - 100.0% (5/5)
+     - 100.0% (6/6)
    * - ``ojv_xlat.v``
-     - 100.0% (19/19)
-     - 98.6% (71/72)
+     - 100.0% (6/6)
+     - 100.0% (28/28)
+   * - ``ojv_wdog_tick.v``
+     - 100.0% (2/2)
+     - 100.0% (4/4)
    * - ``ojv_rtrk.v``
-     - 100.0% (15/15)
-     - 100.0% (44/44)
+     - 100.0% (14/14)
+     - 100.0% (42/42)
    * - ``ojv_wb_list.v``
      - 100.0% (10/10)
      - 100.0% (16/16)
@@ -128,18 +146,30 @@ The figures below come from the ``make coverage`` step of one ``.ci/run`` in a c
    * - ``ojv_wb_rest.v``
      - 100.0% (5/5)
      - 100.0% (16/16)
+   * - ``ojv_wb_place.v``
+     - 100.0% (13/13)
+     - 100.0% (24/24)
+   * - ``ojv_wb_cpl.v``
+     - 100.0% (6/6)
+     - 96.0% (48/50)
    * - ``ojv_wb.v``
-     - 100.0% (23/23)
-     - 97.5% (78/80)
+     - 100.0% (6/6)
+     - 100.0% (10/10)
+   * - ``ojv_st_cap_data.v``
+     - 100.0% (9/9)
+     - 100.0% (20/20)
+   * - ``ojv_st_cap_img.v``
+     - 100.0% (18/18)
+     - 100.0% (30/30)
    * - ``ojv_st_cap.v``
-     - 100.0% (21/21)
-     - 100.0% (48/48)
+     - 100.0% (9/9)
+     - 100.0% (14/14)
    * - ``ojv_st_asm.v``
      - 100.0% (18/18)
      - 100.0% (34/34)
    * - ``ojv_st_wtrk.v``
      - 100.0% (10/10)
-     - 100.0% (30/30)
+     - 100.0% (28/28)
    * - ``ojv_st.v``
      - 100.0% (4/4)
      - 100.0% (4/4)
@@ -150,17 +180,15 @@ The figures below come from the ``make coverage`` step of one ``.ci/run`` in a c
      - no points
      - no points
    * - ``total``
-     - 100.0% (445/445)
-     - 99.7% (1037/1040)
+     - 100.0% (492/492)
+     - 99.7% (1083/1086)
 
-The figures come from the run before ``ojv_wb`` and ``ojv_ord`` were split and the watchdog tick counters moved into ``ojv_wdog_tick``. That code now sits in ``ojv_wb_place.v``, ``ojv_wb_cpl.v``, ``ojv_ord_range.v``, ``ojv_ord_cpl.v`` and ``ojv_wdog_tick.v``, and coverage has not been measured again since.
-
-Both totals are above the 90% target. The three branch points not hit are ``ojv_xlat.v:714``, a store line that faults and is not the last line of its pass, and two branch points of ``ojv_wb.v`` that the annotated source does not mark line by line. Store lines reach the line port only in a perform pass, which never translates again (contiguous stores carry the frames of their check and list stores read theirs from the page list), so the ``xlat`` point is unreachable while the TLB keeps its contract.
+Both totals are above the 90% target, and no point is waived. The three branch points not hit are one in ``ojv_xlat_rel.v`` and two in ``ojv_wb_cpl.v``. Before ``ojv_xlat`` and ``ojv_wb`` were split, an earlier run left open ``ojv_xlat.v:714``, a store line that faults and is not the last line of its pass, and two branch points of ``ojv_wb.v`` that the annotated source does not mark line by line. The splits did not change the logic (``make eqy-splits``, see Formal proofs), and the per-file counts suggest the same three points, but the annotated files of this run were not compared with those of the earlier one. Store lines reach the line port only in a perform pass, which never translates again (contiguous stores carry the frames of their check and list stores read theirs from the page list), so the ``xlat`` point is unreachable while the TLB keeps its contract.
 
 Cover points
 ------------
 
-Every ``cover property`` in the bound checkers is counted with ``--coverage-user``. The counts are summed over all merged runs, and all 34 were hit.
+Every ``cover property`` in the bound checkers is counted with ``--coverage-user``. The counts are summed over all merged runs of the same ``make coverage`` step, and all 34 were hit.
 
 .. list-table::
    :header-rows: 1
@@ -176,73 +204,73 @@ Every ``cover property`` in the bound checkers is counted with ``--coverage-user
      - 167
    * - ``ojv_agu_chk``
      - ``c_contend``
-     - 444
+     - 519
    * - ``ojv_agu_chk``
      - ``c_abort``
-     - 907
+     - 898
    * - ``ojv_agu_chk``
      - ``c_kill_item``
-     - 1467
+     - 1584
    * - ``ojv_agu_chk``
      - ``c_back_to_back``
-     - 27215
+     - 27329
    * - ``ojv_agu_chk``
      - ``c_fill_wait``
      - 1390
    * - ``ojv_agu_chk``
      - ``c_list_line``
-     - 85045
+     - 114224
    * - ``ojv_agu_chk``
      - ``c_list_ord``
-     - 20570
+     - 25688
    * - ``ojv_agu_chk``
      - ``c_split_piece``
-     - 14978
+     - 16637
    * - ``ojv_agu_chk``
      - ``c_restore``
-     - 993
+     - 1286
    * - ``ojv_agu_chk``
      - ``c_dest_info``
-     - 3851
+     - 4273
    * - ``ojv_agu_coal_chk``
      - ``c_four_open``
-     - 35130
+     - 37232
    * - ``ojv_agu_coal_chk``
      - ``c_ring_full``
-     - 123543
+     - 243600
    * - ``ojv_agu_coal_chk``
      - ``c_full_line``
-     - 28480
+     - 45985
    * - ``ojv_agu_coal_chk``
      - ``c_end_item``
-     - 561
+     - 535
    * - ``ojv_agu_coal_chk``
      - ``c_kill_held``
-     - 1768
+     - 2351
    * - ``ojv_agu_coal_chk``
      - ``c_input_stall``
-     - 168960
+     - 279691
    * - ``ojv_agu_lfill_chk``
      - ``c_fill_wait``
      - 5211
    * - ``ojv_agu_lfill_chk``
      - ``c_take``
-     - 10231
+     - 11261
    * - ``ojv_st_chk``
      - ``c_line_held``
-     - 32576
+     - 36872
    * - ``ojv_st_chk``
      - ``c_kill_in_capture``
-     - 448
+     - 456
    * - ``ojv_st_chk``
      - ``c_kill_mask_in_flight``
-     - 534
+     - 556
    * - ``ojv_st_chk``
      - ``c_ord_held``
-     - 91872
+     - 143409
    * - ``ojv_st_chk``
      - ``c_list_multi_slot``
-     - 11883
+     - 44623
    * - ``ojv_st_chk``
      - ``c_timeout``
      - 58
@@ -257,18 +285,16 @@ Every ``cover property`` in the bound checkers is counted with ``--coverage-user
      - 62
    * - ``ojv_st_chk``
      - ``c_end_item``
-     - 3623
+     - 3664
    * - ``ojv_xlat_chk``
      - ``c_retry``
-     - 9587
+     - 10293
    * - ``ojv_xlat_chk``
      - ``c_abort``
-     - 4077
+     - 4292
    * - ``ojv_xlat_chk``
      - ``c_full_credits``
-     - 5438
+     - 12379
    * - ``ojv_xlat_chk``
      - ``c_kill_waiting``
-     - 3671
-
-Since these counts were taken, ``c_full_credits`` counts the TLB request that takes the last of the four credits, because a credit is no longer reused in the cycle of its reply. Its count above belongs to the earlier definition and has not been measured again.
+     - 3923
