@@ -63,7 +63,7 @@ Tests
    * - ``load_remap_after_check``
      - a contiguous load is checked while two older stores wait for their B, one of them on its bytes through an alias page; younger loads push its pages out of the page cache and its pages are remapped, without a fence, onto the frame the other store wrote. The load must read the frames of its check, and no TLB request for its pages may follow the check. One-page and page-crossing loads at every EEW.
    * - ``load_fault_at_check_then_mapped``
-     - as above with one older store, but the load's second page faults at its check and is mapped before the pass. The load must trap with a load page fault at the lowest active element on that page, or trim there when it is fault-only-first, masked and unmasked. Both tests are known issues until checked loads keep what their check found.
+     - as above with one older store, but the load's second page faults at its check and is mapped before the pass. The load must trap with a load page fault at the lowest active element on that page, or trim there when it is fault-only-first, masked and unmasked.
    * - ``fence_after_killed_miss``
      - a killed load's TLB request is still outstanding; the fence waits for its reply, and a page remapped after the fence is seen
    * - ``fence``
@@ -75,7 +75,7 @@ Tests
    * - ``elog_fill``
      - eight BRESP errors from two stores fill the log twice over: four entries and two drops, a clear of the overflow bit (dropped count back to 0, ``irq`` follows the enables), a pop, one more entry and one more drop, then five pops that each name a failing line once with its cause, and a pop of the empty log that changes nothing
    * - ``elog_write_id``
-     - as ``elog_fill``, and every entry must also carry its AXI write ID with ``ELOG_CAUSE`` [16] set; a known issue until the write tracker reports its entry
+     - as ``elog_fill``, and every entry must also carry its AXI write ID with ``ELOG_CAUSE`` [16] set
    * - ``random``, ``random_faults``, ``random_kills``, ``random_quick``
      - random mixes of every kind with backpressure, random TLB latency and misses, faults, read errors and kills, ten seeds each. Strided and indexed ops come from the share of odd encodings, with random strides and index registers, so most of them fault.
    * - ``reset_traffic``, ``reset_outputs``
@@ -83,7 +83,7 @@ Tests
    * - ``perf_vle64_aligned``, ``perf_vle64_misaligned``, ``perf_vse64_aligned``, ``perf_vse64_misaligned``
      - the stream targets under a 60-cycle read latency, a 20-cycle write response, no backpressure and a 2-cycle TLB
    * - ``read_timeout``, ``late_fault_after_timeout``
-     - a read held past the watchdog limit, alone and before a page fault on a later line; known issues until the watchdog is built
+     - a read held past the watchdog limit, alone and before a page fault on a later line
    * - ``perf_kill_64_reads``
      - eight LMUL-8 ``vle64`` loads with 64 reads outstanding under a 300-cycle read latency are killed; the cycles from ``s_kill_valid`` to the next accepted op are printed and must be 6 at most
 
@@ -309,7 +309,7 @@ The reference model gives the outcomes. A line in ``rb_dbe`` is a hardware error
    * - ``random_ecc``
      - 1,500 random ops of every built kind under backpressure, held responses and kills, with single errors at a rate of 3% of the writes of every array, double errors on five read lines, read errors and write errors. Completions, registers and memory against the model; the counters no higher than the corrected granules (discarded beats and killed stores are not read) and every log entry traced to an injected error.
 
-The read watchdog tests ``read_timeout``, ``late_fault_after_timeout`` and ``pm_g1_ordered_timeout_next_ar`` above cover the late beat after a timeout. These tests were run on the designers' branches before they were merged. On the reassembly-buffer branch ``read_wdog_bound``, ``read_timeout``, ``late_fault_after_timeout`` and ``pm_g1_ordered_timeout_next_ar`` pass, and the ``ecc_rb_*`` tests see corrected data but stop at the first ``CE_RB`` check because that branch does not count. On the store-buffer branch ``ecc_sd``, ``ecc_oi_mask``, ``ecc_oi_scatter`` and ``write_timeout`` pass. No build held all four error branches together, so ``ce_saturate`` and ``random_ecc`` have not passed yet, and each test is a known issue until its parts are merged.
+The read watchdog tests ``read_timeout``, ``late_fault_after_timeout`` and ``pm_g1_ordered_timeout_next_ar`` above cover the late beat after a timeout. Every test of this section passed in the clean-clone ``.ci/run`` of the RTL of this release, and none is a known issue.
 
 Because a timed-out read or write no longer holds the fence, the fence check of the testbench counts a request only while it is younger than the watchdog limit it was issued under (any age when that limit is 0), and ``drain`` waits for the late responses before the final checks.
 
@@ -359,12 +359,11 @@ The fence check of the testbench lets go of timed-out requests as described abov
 
 All five pass. ``reset_in_flight``, ``reset_errors`` and ``apb_during_traffic`` also passed on the RTL before the watchdogs and SECDED were built, while ``fence_after_timeout`` needs both watchdogs and ``reset_ecc_state`` needs SECDED on both buffers and the write watchdog.
 
-Planned
--------
+Not driven at the top level
+---------------------------
 
-These cases belong to parts that are not built yet. Each is written down here so that it lands with its part.
-
-- A read timeout whose error waits behind a long wb job while the late beat arrives (S6).
+- A read timeout whose error entry waits behind a long wb job while the late beat arrives (design review S6). The rtrk unit testbench drives it (a timeout storm whose late beats meet their pending timeout entries, and random traffic with half the reads timed out and a slow consumer), and the rtrk checker assertion ``a_timed_free`` runs in every top-level run, but no top-level test sets up the case on purpose.
+- A full write tracker, with 32 writes in flight. No top-level test checks for it, and whether the st unit testbench fills it was not looked at. In one run each of ``random_scatter`` seed 1, ``random`` seed 1 and ``perf_vse64_aligned`` the highest AWID was 25, 19 and 21, so at most 26 writes were in flight at once in those runs. The 64 reads in flight are reached by ``perf_kill_64_reads``, which waits for them.
 
 Cover points
 ------------
