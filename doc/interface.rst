@@ -55,7 +55,7 @@ Clock and reset
 
 There is one clock ``clk`` and one synchronous active-low reset ``rst_n``. While ``rst_n`` is low every ready output (``s_disp_ready``, ``s_fence_ready``, ``m_axi_rready``, ``m_axi_bready``, ``s_apb_pready``) and every valid output is low, so no port accepts or offers a transfer. Reset clears the dispatch queue, the tag table, the op table, the read-ID free list (every ID free), the page cache, the write tracker, the counters, the error log and the interrupt. It does not clear the RAM contents (reassembly buffer, store slots, operand images, read descriptors), which are never read before they are written. The AXI, APB, TLB and core peers must be reset together with the block: a response that arrives in the first cycle after reset for a request made before reset is a protocol error. Every port may be used in the first cycle after ``rst_n`` rises. A reset in mid-traffic abandons every op, read and write without a completion, log entry or interrupt; the peers are reset with the block, so nothing of the old traffic returns.
 
-Outputs come from flops, and no input reaches an output in the same cycle. The one exception is the gating of valid and ready outputs by ``rst_n``, which holds them low during reset before the flops behind them have been cleared. ``make synth`` fails when it finds any other path from an input to an output.
+Outputs come from flops, and no input reaches an output in the same cycle. The exception is ``rst_n``. It gates every valid and ready output, which holds them low during reset before the flops behind them have been cleared, and it also reaches ``irq`` and, through the port-A grant that selects the register number, ``m_vrfa_reg``. ``make synth`` fails when it finds a path from any other input to an output.
 
 Micro-op dispatch
 -----------------
@@ -236,10 +236,53 @@ TLB port
      - 1, 2, 36
      - reply: status 0 translated to ``ppn``, 1 page fault, 2 access fault, 3 miss, retry later
 
-The LSU sends at most one request per cycle and has at most four without a reply. A reply frees its credit for the next cycle, not for its own, so a TLB that replies within three cycles of the request still takes one request per cycle. The TLB replies in request order, at least one cycle after the request. A store request checks write permission; a load request checks read permission only.
+The LSU sends at most one request per cycle and has at most four without a reply. A reply frees its credit for the next cycle, not for its own, so a TLB that replies within three cycles of the request still takes one request per cycle. The TLB replies in request order, at least one cycle after the request. It must reply to every request exactly once. A reply carries no tag and the port has no watchdog, so a reply that never comes is not detected and nothing is logged. A store request checks write permission; a load request checks read permission only.
 
 AXI4 master
 -----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``m_axi_arvalid``, ``m_axi_arready``
+     - 1, 1
+     - read request handshake
+   * - ``m_axi_arid``, ``m_axi_araddr``
+     - 6, 48
+     - read ID and line address
+   * - ``m_axi_arlen``, ``m_axi_arsize``, ``m_axi_arburst``
+     - 8, 3, 2
+     - always 0, 6 and 1 (INCR)
+   * - ``m_axi_rvalid``, ``m_axi_rready``
+     - 1, 1
+     - read data handshake
+   * - ``m_axi_rid``, ``m_axi_rdata``, ``m_axi_rresp``, ``m_axi_rlast``
+     - 6, 512, 2, 1
+     - read beat
+   * - ``m_axi_awvalid``, ``m_axi_awready``
+     - 1, 1
+     - write request handshake
+   * - ``m_axi_awid``, ``m_axi_awaddr``
+     - 6, 48
+     - write-tracker entry and line address
+   * - ``m_axi_awlen``, ``m_axi_awsize``, ``m_axi_awburst``
+     - 8, 3, 2
+     - always 0, 6 and 1 (INCR)
+   * - ``m_axi_wvalid``, ``m_axi_wready``
+     - 1, 1
+     - write data handshake
+   * - ``m_axi_wdata``, ``m_axi_wstrb``, ``m_axi_wlast``
+     - 512, 64, 1
+     - line data, byte strobes, and ``wlast``, which is set on every W beat
+   * - ``m_axi_bvalid``, ``m_axi_bready``
+     - 1, 1
+     - write response handshake
+   * - ``m_axi_bid``, ``m_axi_bresp``
+     - 6, 2
+     - write response
 
 Every transfer is a single 64-byte beat: ``arlen`` and ``awlen`` are 0, ``arsize`` and ``awsize`` are 6, the burst type is INCR and addresses are line-aligned. ``m_axi_arid`` is the read ID (0 to 63). R beats may return in any order across IDs and must have ``rlast`` set. ``m_axi_rready`` is high in every cycle outside reset. A response of SLVERR or DECERR on a read is an access fault at the lowest active element of the line.
 
