@@ -125,6 +125,8 @@ Before the check was added we searched the elaborated RTL for such paths with Yo
 
 The same search from ``rst_n`` reaches 15 outputs: every valid and ready output, ``irq``, ``s_apb_pready``, and ``m_vrfa_reg``, whose select depends on the port-A grant.
 
+We ran the search again on the RTL of this release, with the read ports of memories kept in the cone, because before Yosys's ``memory`` pass they are asynchronous and a path through one is combinational. The result was the same: no input but ``rst_n`` reaches an output, and ``rst_n`` reaches the same 15.
+
 The synthesized netlist has no placement and therefore no wire load, and its reset tree is buffered only by ABC. The report script keeps paths that start at ``rst_n`` out of WNS, TNS and the path list, because their real buffering comes with placement, and reports their worst slack on a line of its own. Only paths that start at ``rst_n`` are left out, and a data path that runs through the same reset gates is still timed. This exception lives in the report script, not in the SDC, so layout times the reset paths in full.
 
 Results
