@@ -86,6 +86,8 @@ Tests
      - a read held past the watchdog limit, alone and before a page fault on a later line
    * - ``perf_kill_64_reads``
      - eight LMUL-8 ``vle64`` loads with 64 reads outstanding under a 300-cycle read latency are killed; the cycles from ``s_kill_valid`` to the next accepted op are printed and must be 6 at most
+   * - ``writes_32_in_flight``
+     - 16 to 24 LMUL-8 ``vse64`` ops, each on its own line-aligned 512 bytes and committed as soon as it completes, under a 300-cycle write response with AW and W always ready. The writes in flight are counted from the AW and B handshakes. Their peak is printed and must be exactly 32. No AW may come at a clock edge that starts with 32 writes out, even when a B comes at the same edge, because the block cannot see that B in time. Every AWID must be a write-tracker entry (0 to 31) with no write in flight. On seeds 1 to 3 the writes went out in waves of 32 back-to-back AWs, each followed by 269 cycles with 32 writes in flight and no AW, and the first AW of the next wave came two cycles after the first B.
 
 Strided, indexed and segment ops
 --------------------------------
@@ -363,7 +365,6 @@ Not driven at the top level
 ---------------------------
 
 - A read timeout whose error entry waits behind a long wb job while the late beat arrives (design review S6). The rtrk unit testbench drives it (a timeout storm whose late beats meet their pending timeout entries, and random traffic with half the reads timed out and a slow consumer), and the rtrk checker assertion ``a_timed_free`` runs in every top-level run, but no top-level test sets up the case on purpose.
-- A full write tracker, with 32 writes in flight. No top-level test checks for it, and whether the st unit testbench fills it was not looked at. In one run each of ``random_scatter`` seed 1, ``random`` seed 1 and ``perf_vse64_aligned`` the highest AWID was 25, 19 and 21, so at most 26 writes were in flight at once in those runs. The 64 reads in flight are reached by ``perf_kill_64_reads``, which waits for them.
 
 Cover points
 ------------

@@ -2209,6 +2209,71 @@ task automatic test_perf_kill(bit gather);
   end
 endtask
 
+// Writes in flight, counted from the AW and B handshakes
+localparam int WRITES_MAX = 32;
+bit wif_on = 0;
+int wif_count = 0;
+int wif_peak = 0;
+int wif_full_cycles = 0;
+bit [63:0] wif_ids = '0;
+
+// An AW whose edge starts with 32 writes out is one too many, even with a B at
+// the same edge, because the block drives AW from a flop and cannot know of that B
+always @(posedge clk) begin
+  if (wif_on && rst_n) begin
+    automatic bit aw = m_axi_awvalid && m_axi_awready;
+    automatic bit b = m_axi_bvalid && m_axi_bready;
+    if (wif_count == WRITES_MAX) wif_full_cycles++;
+    if (aw && wif_count >= WRITES_MAX)
+      fail($sformatf("AW id %0d at cycle %0d with %0d writes already in flight", m_axi_awid, now,
+                     wif_count));
+    if (aw && m_axi_awid >= WRITES_MAX)
+      fail($sformatf("AW id %0d at cycle %0d is not a write-tracker entry", m_axi_awid, now));
+    if (aw && wif_ids[m_axi_awid])
+      fail($sformatf("AW id %0d at cycle %0d is still in flight", m_axi_awid, now));
+    if (b && !wif_ids[m_axi_bid])
+      fail($sformatf("B id %0d at cycle %0d has no write in flight", m_axi_bid, now));
+    if (b) begin
+      wif_ids[m_axi_bid] = 0;
+      wif_count--;
+    end
+    if (aw) begin
+      wif_ids[m_axi_awid] = 1;
+      wif_count++;
+    end
+    if (wif_count > wif_peak) wif_peak = wif_count;
+  end
+end
+
+// LMUL-8 vse64 ops on their own lines, committed at once, under a 300-cycle
+// write response with AW and W always ready: the write tracker must fill
+task automatic test_writes_in_flight();
+  int ops = 16 + $urandom_range(8);
+  map_region(REGION_VA, 16);
+  u_axi.wr_min_latency = 300;
+  u_axi.wr_max_latency = 300;
+  u_axi.aw_ready_percent = 100;
+  u_axi.w_ready_percent = 100;
+  u_tlb.min_latency = 2;
+  u_tlb.max_latency = 2;
+  disp_gap_percent = 0;
+  commit_max_delay = 0;
+  u_axi.perf_clear();
+  wif_on = 1;
+  for (int n = 0; n < ops; n++)
+    push(mk_op(1, UMOP_NORMAL, 64, 64, 64, 64, 0, 1, 1, 1, region_addr(n * 512), 8 * (1 + n % 3)));
+  drain();
+  wif_on = 0;
+  if (wif_count != 0) fail($sformatf("%0d writes without their B after the drain", wif_count));
+
+  $display("PERF writes_in_flight_peak %0d target %0d", wif_peak, WRITES_MAX);
+  info($sformatf("%0d ops, %0d writes, %0d cycles with %0d writes in flight", ops, u_axi.aw_count,
+                 wif_full_cycles, WRITES_MAX));
+  if (wif_peak < WRITES_MAX)
+    fail($sformatf("at most %0d writes in flight under a 300-cycle B latency, expected %0d",
+                   wif_peak, WRITES_MAX));
+endtask
+
 // Reference model of list ops against cases worked by hand from the
 // specification; no op reaches the LSU
 task automatic test_ref_model_list();
@@ -2977,6 +3042,7 @@ task automatic run_test(string name);
     {which, arg0, arg1, arg2, arg3} = {32'd46, 32'd1, 32'd64, 32'd1, 32'd2};
     "perf_kill_64_reads": {which, arg0} = {32'd47, 32'd0};
     "perf_kill_64_reads_gather": {which, arg0} = {32'd47, 32'd1};
+    "writes_32_in_flight": which = 75;
     "ref_model_list": which = 48;
     "ordered_gather_kill_reuse": which = 49;
     "gather_fault_with_fill": which = 50;
@@ -3126,6 +3192,7 @@ bit test_body_done = 0;
 `OJV_TEST(72, test_scatter_trap_partial())
 `OJV_TEST(73, test_scatter_kill())
 `OJV_TEST(74, test_scatter_waits_through_kills())
+`OJV_TEST(75, test_writes_in_flight())
 `OJV_TEST(720, test_ecc_rb(test_a0))
 `OJV_TEST(739, test_ecc_rb_empty_behind_carry())
 `OJV_TEST(721, test_read_wdog_bound())
