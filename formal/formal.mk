@@ -1,5 +1,5 @@
-# SymbiYosys proofs of the read tracker and writeback, the store side and
-# completion
+# SymbiYosys proofs of the read tracker and writeback, the store side,
+# completion and the setup IDs of the AGU element engine
 
 FORMAL_DIR := build/formal
 FORMAL_SBY := ojv_rtrk_wb.sby
@@ -8,12 +8,15 @@ FORMAL_CPL_SBY := ojv_cpl.sby
 FORMAL_CPL_TASKS := once
 FORMAL_ST_SBY := ojv_st.sby
 FORMAL_ST_TASKS := st_commit st_wid st_once
+FORMAL_SETUP_SBY := ojv_agu_setup.sby
+FORMAL_SETUP_TASKS := setup_landing setup_distinct
 SBY ?= sby
 FORMAL_PAR ?= $(shell nproc)
 
 # Each job is a .sby file and one of its tasks, the longest first
 FORMAL_JOBS := $(addprefix $(FORMAL_ST_SBY):,$(FORMAL_ST_TASKS)) \
 	$(addprefix $(FORMAL_CPL_SBY):,$(FORMAL_CPL_TASKS)) \
+	$(addprefix $(FORMAL_SETUP_SBY):,$(FORMAL_SETUP_TASKS)) \
 	$(addprefix $(FORMAL_SBY):,$(FORMAL_TASKS))
 
 .PHONY: formal
@@ -25,7 +28,8 @@ FORMAL_JOBS := $(addprefix $(FORMAL_ST_SBY):,$(FORMAL_ST_TASKS)) \
 # build folder.
 formal:
 	@mkdir -p $(FORMAL_DIR)
-	@cp formal/$(FORMAL_SBY) formal/$(FORMAL_CPL_SBY) formal/$(FORMAL_ST_SBY) $(FORMAL_DIR)/
+	@cp formal/$(FORMAL_SBY) formal/$(FORMAL_CPL_SBY) formal/$(FORMAL_ST_SBY) \
+	  formal/$(FORMAL_SETUP_SBY) $(FORMAL_DIR)/
 	@for j in $(FORMAL_JOBS); do rm -rf $(FORMAL_DIR)/$${j#*:}; done
 	@printf '%s\n' $(FORMAL_JOBS) | xargs -P $(FORMAL_PAR) -I{} bash -c \
 	  'j={}; f=$${j%%:*}; t=$${j#*:}; \
