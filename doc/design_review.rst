@@ -205,7 +205,7 @@ Later changes
      - A pass taken by the element engine gets the lowest read ID that no setup entry, read in flight, stride preparation or walker pass holds, instead of the next value of a 3-bit counter. Failing case, found by ``random_scatter`` with seeds 527, 567 and 682: the perform pass of a committed list store waits in a setup entry while the walker spends thousands of cycles (about 3,700 in seed 527) on an ordered scatter whose writes go out one at a time. Younger stores are taken for their check passes and killed behind it, and the eighth take after it gets its ID again. The newer pass's mask and index landings and its stride preparation then write the waiting entry too, so the waiting store walks with another op's indices, mask or stride and writes its data to wrong bytes of the frames its own check found. Seed 527 took ID 4 again in cycle 28405, its index landing overwrote the waiting scatter's index register in cycle 28409, and the first wrong AW left in cycle 31216. In seed 567 the preparation overwrote a waiting strided store's triple stride, so every fourth element went astray. Cases worked through: the read of an entry killed before it lands (its ID stays held until the landing has passed), a walker read in flight when the walker loads its next pass, the preparation of an entry killed in the cycle after its take, and the fill generator's ID, which can only hold back the last beat of a pass with the same ID, never release it early.
      - data corruption
      - adopted; at most six IDs are held when a pass is taken, so one of the eight is always free
-     - ``scatter_waits_through_kills`` and ``random_scatter`` with seeds 527, 567 and 682, which failed before the change; the AGU checker assertions ``a_setup_id_distinct`` and ``a_setup_landing_owned`` in every top-level run
+     - ``scatter_waits_through_kills`` and ``random_scatter`` with seeds 527, 567 and 682, which failed before the change; the AGU checker assertions ``a_setup_id_distinct`` and ``a_setup_landing_owned`` in every top-level run, and their unbounded proofs ``setup_distinct`` and ``setup_landing`` in ``make formal``, which fail at cycle 10 on the RTL before the change (doc/formal.rst)
 
 Error handling
 --------------

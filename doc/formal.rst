@@ -1,7 +1,7 @@
 Formal proofs
 =============
 
-Three harnesses run in SymbiYosys. The read tracker (``ojv_rtrk``) and writeback (``ojv_wb``) together own the read-ID lifecycle, the kill drain, load completion and the handling of buffer errors, so we prove them as a pair in ``formal/ojv_rtrk_wb_formal.sv``. Exactly-once completion belongs to dispatch (``ojv_disp``) and the completion arbiter (``ojv_cpl_arb``), which we prove in ``formal/ojv_cpl_formal.sv`` with the completion offers of ``ord`` and ``wb`` left free. Each harness wires its units as ``ojv_lsu`` does and leaves every other input free, constrained only by the environment contracts below. The store side has a harness of its own (Store side, below).
+Four harnesses run in SymbiYosys. The read tracker (``ojv_rtrk``) and writeback (``ojv_wb``) together own the read-ID lifecycle, the kill drain, load completion and the handling of buffer errors, so we prove them as a pair in ``formal/ojv_rtrk_wb_formal.sv``. Exactly-once completion belongs to dispatch (``ojv_disp``) and the completion arbiter (``ojv_cpl_arb``), which we prove in ``formal/ojv_cpl_formal.sv`` with the completion offers of ``ord`` and ``wb`` left free. Each harness wires its units as ``ojv_lsu`` does and leaves every other input free, constrained only by the environment contracts below. The store side has a harness of its own (Store side, below), and so have the setup entries of the AGU's element engine (Setup IDs of the element engine, below).
 
 Each property is written in the harness as an immediate assertion, which is what Yosys takes through ``read_slang``, and again as concurrent SVA for Verilator, either in the bound checkers of ``dv/chk/`` or in ``formal/ojv_formal_sva.sv``. ``make formal`` runs every proof into ``build/formal/``, at most one task per core, and fails on any failed, undecided or timed-out proof.
 
@@ -403,7 +403,7 @@ A store fault outside the harness
 
 ``st_commit`` and ``st_once`` could not reach the fault of review row L8. It sat in the setup entries of the AGU's element engine, which the store harness leaves out. There the AGU and ``xlat`` are free inputs, a store item is assumed to come from the perform pass taken for its entry, and its pieces and line address are free, the address being built by the harness from the entry and its generation. The wrong writes of that fault did belong to the right store: a live, committed store of the current generation of its entry, in its own perform pass, each line going out once with its own strobes. Both proofs accept such writes, and ``a_aw_store_live`` let them pass in simulation for the same reason. What was wrong was the addresses, made from another op's indices or stride, and these proofs follow neither addresses nor data.
 
-No property of ``formal/ojv_st_formal.sv`` can express the case, because that harness has nothing that turns a store's index images into its items' addresses. A harness of ``ojv_agu_elem_setup`` alone could prove what ``ojv_agu_chk`` now checks in simulation (``a_setup_id_distinct`` and ``a_setup_landing_owned``), with the passes, kills, grants and walker signals free. The case needs eight takes while one entry waits, about two cycles each with the kills between them, so that proof would need a depth of about 20. It has not been written or run.
+No property of ``formal/ojv_st_formal.sv`` can express the case, because that harness has nothing that turns a store's index images into its items' addresses. The harness of ``ojv_agu_elem_setup`` alone (Setup IDs of the element engine, below) proves without a bound what ``ojv_agu_chk`` now checks in simulation, ``a_setup_id_distinct`` and ``a_setup_landing_owned``, and on the RTL before the fix it fails both at cycle 10.
 
 Store: what is not proved
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -414,7 +414,106 @@ Store: what is not proved
 - Data. The proofs follow strobes and lines, not byte values, so a line with the right strobes and wrong data would pass. Single-bit correction is not checked either. The top-level tests compare memory with the reference model.
 - Progress. Nothing here shows that a committed store ever reaches AXI or that ``st_done`` ever comes.
 - The neighbours: the harness assumes the core, ``disp``, AGU, ``xlat``, VRF and AXI behaviour listed above instead of proving it.
-- That a store's items carry the addresses of its own operands (see A store fault outside the harness).
+- That a store's items carry the addresses of its own operands (see A store fault outside the harness). The setup proofs cover the IDs that steer its operands to it, not the operands themselves.
+
+Setup IDs of the element engine
+-------------------------------
+
+A pass taken by the AGU's element engine waits in one of the three setup entries of ``ojv_agu_elem_setup`` until its mask and first index register have landed and the walker is free (Unit interfaces, Element engine). Every landing, and the stride preparation of the cycle after the take, finds its entry by the 3-bit ID that the pass got at its take. Review row L8 was a fault in the choice of that ID, so we prove the two assertions that ``ojv_agu_chk`` checks for it in simulation on ``ojv_agu_elem_setup`` alone. The harness is ``formal/ojv_agu_setup_formal.sv`` and the tasks are in ``formal/ojv_agu_setup.sby``.
+
+The unit is built at its product size: VLEN 512, eight op-table entries and 64 tags, with the product ``rtl/ojv_defs.vh``. The harness reads the entries, the grant pipe and the landing through hierarchical references, as the bound checker does.
+
+When the entries move to the front, the RTL writes each record through a shifter whose offset is a 32-bit loop count times the record width. These shifters come out as some 300,000 and-gates in the model, and a first bounded run of ``setup_landing`` built that way reached only step 20 within its 500-second limit. The script therefore runs Yosys's ``abc`` pass over the flattened design before SymbiYosys builds its model. Its SAT sweep finds that the offsets take three values only, and the model shrinks from 772 to 88 flip-flops and about 2,500 and-gates. The pass is a combinational resynthesis, so it keeps the function of every net that leaves the logic between the flip-flops.
+
+Setup properties
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 54 30
+
+   * - Proof
+     - Harness assertion
+     - Concurrent SVA for Verilator
+   * - ``setup_distinct``
+     - The valid setup entries hold distinct IDs, and while ``walk_free`` is low none of them holds the ID on ``walk_rd_id``.
+     - ``ojv_agu_chk``: ``a_setup_id_distinct``
+   * - ``setup_landing``
+     - A landing of a mask or index read for an entry (``land_valid`` with an owner other than the walker) finds at most one valid entry with its ID, and that entry has had the read granted and has not had its data.
+     - ``ojv_agu_chk``: ``a_setup_landing_owned``
+
+Setup environment
+~~~~~~~~~~~~~~~~~
+
+The walker is modelled by two registers in the harness. Every other input is free in every cycle. These are all the assumptions:
+
+- Reset is asserted in the first cycle only. Every control register of the unit is reset and the data registers start from free values, so this reaches the states that a reset in mid-traffic leaves.
+- Walker (Unit interfaces, Element engine, and ``ojv_agu_elem_walk``): it holds a pass from the cycle after ``head_load`` until a cycle in which it raises ``walk_free``, and ``walk_free`` is high in every cycle in which it holds none. It drives the ID of its last ``head_load`` on ``walk_rd_id`` in every cycle, 0 after reset, and raises ``walk_rd_valid`` only while it holds a pass. When it ends a pass, at its last group or at a kill, is free, and so are the fields of its reads.
+- The pass: ``pass_valid``, ``pass_rec``, ``pass_ent``, ``pass_limit`` and ``pass_check`` are free and need not hold until the take, which is more than the AGU top gives.
+- Kill: ``kill_valid``, ``kill_ent`` and ``kill_mask`` are free, so any set of entries and tags can be killed in any cycle, which is more than ``ord`` and ``disp`` send.
+- Port A and images: ``pa_req_grant`` is free, with or without a request, and so are the port-A data, the image data and the bad-granule bits. ``lf_ready`` is free.
+- A select past the end of a vector reads a free value, as in the other harnesses.
+
+Setup results
+~~~~~~~~~~~~~
+
+Both properties are proved without a bound by ``abc pdr``, and ``make formal`` runs the two proofs. The table gives a run of ``make formal`` restricted to them (``FORMAL_JOBS`` set to the two jobs, ``FORMAL_PAR=2``), started under ``nice`` on the shared 8-core machine at a load average near 20. The whole target used 63 s of CPU, so a task needs about half a minute on an idle core. Most of the wall time went to building the model at a small share of the machine. The bounded rows are from runs of the ``_bmc`` tasks with ``sby`` as under Running, two at a time on the same machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Engine
+     - Depth
+     - Wall time
+     - Result
+   * - ``setup_distinct``
+     - abc pdr
+     - unbounded
+     - 279 s (pdr 19 s)
+     - pass
+   * - ``setup_landing``
+     - abc pdr
+     - unbounded
+     - 288 s (pdr 42 s)
+     - pass
+   * - ``setup_distinct_bmc``
+     - abc bmc3
+     - 40
+     - 210 s
+     - pass
+   * - ``setup_landing_bmc``
+     - abc bmc3
+     - 40
+     - 281 s
+     - pass
+
+In runs of the ``_bmc`` tasks with a depth of 400 and a 30-minute limit, ``abc bmc3`` had checked steps 0 to 227 of ``setup_distinct_bmc`` and 0 to 278 of ``setup_landing_bmc`` without a failure when the limit stopped them. Those runs ended undecided, so they count only for the steps they finished.
+
+The ``setup_reach_*`` tasks fail at step 12 (eight takes while one pass stays in the walker) and step 10 (eight takes while one pass stays in entry 0), so the fault's case fits well inside the bounded depth.
+
+To show that the proofs catch the fault of review row L8, we ran them on a copy of ``ojv_agu_elem_setup.v`` from before the fix, the parent of commit dd858d7, in which the ID is the next value of a 3-bit counter. The copy and a ``.sby`` file that reads it are placed under ``build/``, for example:
+
+.. code-block:: sh
+
+   mkdir -p build/setup_old
+   git show dd858d7~1:rtl/ojv_agu_elem_setup.v > build/setup_old/ojv_agu_elem_setup.v
+   sed 's#^rtl/ojv_agu_elem_setup.v#build/setup_old/ojv_agu_elem_setup.v#' \
+       formal/ojv_agu_setup.sby > build/setup_old/ojv_agu_setup.sby
+   sby -f -d build/setup_old/setup_distinct_bmc build/setup_old/ojv_agu_setup.sby setup_distinct_bmc
+
+Both ``_bmc`` tasks fail at step 10, the first step at which the case can occur, and ``setup_distinct`` and ``setup_landing`` fail too, with ``abc pdr`` traces that end at steps 19 and 22 (pdr does not look for the shortest trace). The traces:
+
+- ``setup_distinct``: a pass takes ID 0 in cycle 1 and enters the walker in cycle 3. A pass is taken in every cycle from 2 to 9, and kills remove most of them. The take of cycle 9 gets ID 0 again, so in cycle 10 an entry and the walker, which has not ended its pass, both hold ID 0.
+- ``setup_landing``: a pass takes ID 0 in cycle 1 and waits in entry 0, because port A grants its index read only in cycle 8. Passes are taken in cycles 2 to 9 behind it and most of them are killed, and the take of cycle 9 gets ID 0 again. In cycle 10 the index read of entry 0 lands and finds two entries with ID 0, one of which never asked for it.
+
+Setup: what is not proved
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- The data. The proofs follow IDs and request bits, not values, so they do not show that the data an entry keeps, or hands to the walker with ``head_load``, is that of its own read.
+- The stride preparation has no assertion of its own. That it finds only its own entry follows from the ID choice, which ``setup_distinct`` covers for entries and the walker but not for the preparation register.
+- The walker: its own landings, which the setup entries never take, and the behaviour assumed above. The fill generator's ID (``lf_id``), which the address pipe compares, is not among the IDs that the unit keeps clear, and nothing here checks it.
+- Everything after the walker, so a store's addresses are still not tied to its own operands end to end.
 
 Running
 -------
