@@ -1099,6 +1099,19 @@ module ojv_tb_top;
     return young;
   endfunction
 
+  // An ordered indexed op sends one element's read or write at a time, so a
+  // long one under slow responses can outlast the watchdog while it still
+  // makes progress. Each of its elements adds one worst-case round trip.
+  function automatic longint unsigned watchdog_limit();
+    longint unsigned limit = WATCHDOG;
+    longint unsigned trip = longint'(u_axi.rd_max_latency + u_axi.wr_max_latency + u_axi.hold_max +
+                                     u_tlb.max_latency + 64);
+    foreach (rob[i])
+      if (!rob[i].completed && rob[i].op.mop == 3)
+        limit += longint'(rob[i].d.evl) * longint'(rob[i].op.nf + 1) * trip;
+    return limit;
+  endfunction
+
   function automatic void watchdog_tracking();
     if (s_apb_psel && s_apb_penable && s_apb_pwrite && s_apb_pready && !s_apb_pslverr) begin
       if (s_apb_paddr == 12'h008) rd_wdog_limit = s_apb_pwdata[15:0];
@@ -1218,10 +1231,10 @@ module ojv_tb_top;
       decide();
 
       if ((rob.size() != 0 || program_ops.size() != 0 || s_fence_valid) &&
-          now - last_progress > WATCHDOG)
+          now - last_progress > watchdog_limit())
         fail($sformatf(
              "watchdog: no completion for %0d cycles (%0d ops held, %0d to dispatch)",
-             WATCHDOG,
+             watchdog_limit(),
              rob.size(),
              program_ops.size()
              ));
