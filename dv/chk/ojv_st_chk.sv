@@ -36,6 +36,9 @@ module ojv_st_chk #(
     input wire [`OJV_PREG_W-1:0] pa_st_req_reg,
     input wire                   pa_st_rsp_valid,
 
+    input wire                       img_rd_valid,
+    input wire [$clog2(NUM_OPS)-1:0] img_rd_ent,
+
     input wire                           sl_valid,
     input wire                           sl_ready,
     input wire                           sl_end,
@@ -103,7 +106,18 @@ module ojv_st_chk #(
     input wire                                      held_by_timeout,
     input wire [               $clog2(NUM_OPS)-1:0] push_ent,
     input wire [           PA_W-$clog2(VLEN/8)-1:0] push_line,
-    input wire [                        VLEN/8-1:0] push_bmask
+    input wire [                        VLEN/8-1:0] push_bmask,
+    input wire [             3*$clog2(NUM_OPS)-1:0] pb_ent,
+    input wire                                      slot_wr_en,
+    input wire [             $clog2(NUM_SLOTS)-1:0] slot_wr_addr,
+    input wire [              $clog2(NUM_IMGS)-1:0] pa_img,
+    input wire                                      img_wr_en,
+    input wire [              $clog2(NUM_IMGS)-1:0] img_wr_addr,
+    input wire [              $clog2(NUM_IMGS)-1:0] img_rd_addr,
+    input wire                                      slot_rd_en,
+    input wire [             $clog2(NUM_SLOTS)-1:0] slot_rd_addr,
+    input wire [               $clog2(NUM_OPS)-1:0] asm_ent,
+    input wire [                        VLEN/8-1:0] asm_bmask
 );
 
   localparam VLENB = VLEN / 8;
@@ -111,6 +125,8 @@ module ojv_st_chk #(
   localparam WCNT_W = $clog2(NUM_WIDS) + 1;
   localparam WID_W = $clog2(NUM_WIDS);
   localparam ENT_W = $clog2(NUM_OPS);
+  localparam IMG_W = $clog2(NUM_IMGS);
+  localparam GEN_W = 32;
 
   wire [NUM_WIDS-1:0] b_mask = m_axi_bvalid ? (NUM_WIDS'(1) << m_axi_bid[WID_W-1:0]) : '0;
   wire b_late = m_axi_bvalid && trk_timeout[m_axi_bid[WID_W-1:0]];
@@ -387,44 +403,95 @@ module ojv_st_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     cap_done_valid && cap_lo_valid && cap_hi_valid |-> cap_lo <= cap_hi);
 
-  // Write IDs in flight from AW to B, stores by entry, and the line items
-  // from their acceptance to the queue push and from there to AW
+  // Write IDs in flight from AW to B, stores by entry and generation, and
+  // the line items from their acceptance to the queue push and from there to AW
   typedef struct packed {
-    logic [$clog2(NUM_OPS)-1:0] ent;
-    logic [LINE_W-1:0]          line;
-    logic [VLENB-1:0]           bmask;
+    logic [ENT_W-1:0]  ent;
+    logic [GEN_W-1:0]  gen;
+    logic [LINE_W-1:0] line;
+    logic [VLENB-1:0]  bmask;
   } item_t;
 
-  item_t                accepted_q     [$];
-  item_t                sent_q         [$];
-  logic  [NUM_WIDS-1:0] id_busy_reg;
-  int                   in_flight_reg;
-  logic                 aw_hold_reg;
-  logic                 w_hold_reg;
-  logic  [   WID_W-1:0] aw_idx;
-  logic  [ NUM_OPS-1:0] ent_live_reg;
-  logic  [ NUM_OPS-1:0] ent_items_reg;
-  logic  [ NUM_OPS-1:0] ent_killed_reg;
-  logic                 aw_new;
-  logic                 w_new;
-  logic                 line_push;
-  logic                 push_matches;
-  logic                 aw_matches;
-  logic                 aw_store_ok;
-  logic                 done_drained;
+  // Port-A reads of operand images from the request to the response
+  typedef struct packed {
+    logic [ENT_W-1:0] ent;
+    logic [GEN_W-1:0] gen;
+    logic [IMG_W-1:0] img;
+  } image_read_t;
 
-  assign aw_idx    = m_axi_awid[WID_W-1:0];
-  assign aw_new    = m_axi_awvalid && !aw_hold_reg;
-  assign w_new     = m_axi_wvalid && !w_hold_reg;
-  assign line_push = line_q_push && push_bmask != '0;
+  item_t                       accepted_q       [        $];
+  item_t                       sent_q           [        $];
+  image_read_t                 image_q          [        $];
+
+  logic        [ NUM_WIDS-1:0] id_busy_reg;
+  int                          in_flight_reg;
+  logic                        aw_hold_reg;
+  logic                        w_hold_reg;
+  logic        [    WID_W-1:0] aw_idx;
+
+  // Each entry's current store: the generation counts its allocations
+  logic        [    GEN_W-1:0] gen_reg          [  NUM_OPS];
+  logic        [  NUM_OPS-1:0] ent_live_reg;
+  logic        [  NUM_OPS-1:0] ent_captured_reg;
+  logic        [  NUM_OPS-1:0] ent_items_reg;
+  logic        [  NUM_OPS-1:0] ent_ended_reg;
+  logic        [  NUM_OPS-1:0] ent_killed_reg;
+  logic        [  NUM_OPS-1:0] kill_now;
+
+  // Store and generation whose capture last wrote each slot and image
+  logic        [NUM_SLOTS-1:0] slot_written_reg;
+  logic        [    ENT_W-1:0] slot_ent_reg     [NUM_SLOTS];
+  logic        [    GEN_W-1:0] slot_gen_reg     [NUM_SLOTS];
+  logic        [ NUM_IMGS-1:0] img_written_reg;
+  logic        [    ENT_W-1:0] img_ent_reg      [ NUM_IMGS];
+  logic        [    GEN_W-1:0] img_gen_reg      [ NUM_IMGS];
+  logic        [    GEN_W-1:0] pb_gen_reg       [      1:2];
+
+  logic                        aw_new;
+  logic                        w_new;
+  logic                        line_push;
+  logic                        push_matches;
+  logic                        aw_matches;
+  logic                        aw_store_ok;
+  logic                        sl_store_ok;
+  logic        [    ENT_W-1:0] slot_wr_ent;
+  logic                        slot_write_ok;
+  logic                        img_write_ok;
+  logic                        slot_read_ok;
+  logic                        img_read_ok;
+  logic                        done_drained;
+
+  assign aw_idx      = m_axi_awid[WID_W-1:0];
+  assign aw_new      = m_axi_awvalid && !aw_hold_reg;
+  assign w_new       = m_axi_wvalid && !w_hold_reg;
+  assign line_push   = line_q_push && push_bmask != '0;
+  assign kill_now    = kill_valid ? kill_ent : '0;
+  assign slot_wr_ent = pb_ent[2*ENT_W+:ENT_W];
+
+  // The store of this generation is still in its entry and not killed
+  function automatic bit current(logic [ENT_W-1:0] ent, logic [GEN_W-1:0] gen);
+    return gen == gen_reg[ent] && ent_live_reg[ent] && !ent_killed_reg[ent] && !kill_now[ent];
+  endfunction
 
   always_comb begin
     push_matches = accepted_q.size() != 0 && accepted_q[0].ent == push_ent &&
         accepted_q[0].line == push_line && accepted_q[0].bmask == push_bmask;
     aw_matches = sent_q.size() != 0 && m_axi_wvalid &&
         sent_q[0].line == m_axi_awaddr[PA_W-1:$clog2(VLENB)] && sent_q[0].bmask == m_axi_wstrb;
-    aw_store_ok = sent_q.size() != 0 && ent_live_reg[sent_q[0].ent] &&
-        ent_items_reg[sent_q[0].ent] && !ent_killed_reg[sent_q[0].ent];
+    aw_store_ok = sent_q.size() != 0 && current(sent_q[0].ent, sent_q[0].gen) &&
+        ent_captured_reg[sent_q[0].ent] && ent_items_reg[sent_q[0].ent];
+    sl_store_ok = ent_live_reg[sl_ent] && ent_captured_reg[sl_ent] && !ent_killed_reg[sl_ent] &&
+        !ent_ended_reg[sl_ent];
+    slot_write_ok = current(slot_wr_ent, pb_gen_reg[2]) &&
+        own_slots[int'(slot_wr_ent)*NUM_SLOTS+int'(slot_wr_addr)];
+    img_write_ok = image_q.size() != 0 && image_q[0].img == img_wr_addr &&
+        current(image_q[0].ent, image_q[0].gen) &&
+        own_imgs[int'(image_q[0].ent)*NUM_IMGS+int'(img_wr_addr)];
+    slot_read_ok = slot_written_reg[slot_rd_addr] && slot_ent_reg[slot_rd_addr] == asm_ent &&
+        slot_gen_reg[slot_rd_addr] == gen_reg[asm_ent] &&
+        own_slots[int'(asm_ent)*NUM_SLOTS+int'(slot_rd_addr)];
+    img_read_ok = img_written_reg[img_rd_addr] && img_ent_reg[img_rd_addr] == img_rd_ent &&
+        img_gen_reg[img_rd_addr] == gen_reg[img_rd_ent];
     done_drained = 1'b1;
     foreach (accepted_q[i]) if (accepted_q[i].ent == st_done_ent) done_drained = 1'b0;
     foreach (sent_q[i]) if (sent_q[i].ent == st_done_ent) done_drained = 1'b0;
@@ -434,13 +501,19 @@ module ojv_st_chk #(
     if (!rst_n) begin
       accepted_q.delete();
       sent_q.delete();
-      id_busy_reg    <= '0;
-      in_flight_reg  <= 0;
-      aw_hold_reg    <= 1'b0;
-      w_hold_reg     <= 1'b0;
-      ent_live_reg   <= '0;
-      ent_items_reg  <= '0;
-      ent_killed_reg <= '0;
+      image_q.delete();
+      id_busy_reg      <= '0;
+      in_flight_reg    <= 0;
+      aw_hold_reg      <= 1'b0;
+      w_hold_reg       <= 1'b0;
+      ent_live_reg     <= '0;
+      ent_captured_reg <= '0;
+      ent_items_reg    <= '0;
+      ent_ended_reg    <= '0;
+      ent_killed_reg   <= '0;
+      slot_written_reg <= '0;
+      img_written_reg  <= '0;
+      for (int e = 0; e < NUM_OPS; e++) gen_reg[e] <= '0;
     end else begin
       aw_hold_reg   <= m_axi_awvalid && !m_axi_awready;
       w_hold_reg    <= m_axi_wvalid && !m_axi_wready;
@@ -451,18 +524,41 @@ module ojv_st_chk #(
       end
 
       for (int e = 0; e < NUM_OPS; e++) begin
-        if (kill_valid && kill_ent[e]) ent_killed_reg[e] <= 1'b1;
-        if (sl_valid && sl_ready && sl_ent == ENT_W'(e)) ent_items_reg[e] <= 1'b1;
+        if (kill_now[e]) ent_killed_reg[e] <= 1'b1;
+        if (cap_done_valid && cap_done_ent == ENT_W'(e)) ent_captured_reg[e] <= 1'b1;
+        if (sl_valid && sl_ready && sl_ent == ENT_W'(e)) begin
+          ent_items_reg[e] <= 1'b1;
+          if (sl_end) ent_ended_reg[e] <= 1'b1;
+        end
         if (st_done_valid && st_done_ent == ENT_W'(e)) ent_live_reg[e] <= 1'b0;
         if (st_alloc_valid && st_alloc_ent == ENT_W'(e)) begin
-          ent_live_reg[e]   <= 1'b1;
-          ent_items_reg[e]  <= 1'b0;
-          ent_killed_reg[e] <= 1'b0;
+          gen_reg[e]          <= gen_reg[e] + 1'b1;
+          ent_live_reg[e]     <= 1'b1;
+          ent_captured_reg[e] <= 1'b0;
+          ent_items_reg[e]    <= 1'b0;
+          ent_ended_reg[e]    <= 1'b0;
+          ent_killed_reg[e]   <= kill_now[e];
         end
       end
 
+      // Capture writes carry the generation that issued their read
+      pb_gen_reg[1] <= gen_reg[pb_ent[0+:ENT_W]];
+      pb_gen_reg[2] <= pb_gen_reg[1];
+      if (slot_wr_en) begin
+        slot_written_reg[slot_wr_addr] <= 1'b1;
+        slot_ent_reg[slot_wr_addr]     <= slot_wr_ent;
+        slot_gen_reg[slot_wr_addr]     <= pb_gen_reg[2];
+      end
+      if (pa_st_req_valid && pa_st_req_ready) image_q.push_back('{pa_ent, gen_reg[pa_ent], pa_img});
+      if (img_wr_en && image_q.size() != 0) begin
+        img_written_reg[img_wr_addr] <= 1'b1;
+        img_ent_reg[img_wr_addr]     <= image_q[0].ent;
+        img_gen_reg[img_wr_addr]     <= image_q[0].gen;
+      end
+      if (pa_st_rsp_valid && image_q.size() != 0) void'(image_q.pop_front());
+
       if (sl_valid && sl_ready && sl_bmask != '0)
-        accepted_q.push_back('{sl_ent, sl_line, sl_bmask});
+        accepted_q.push_back('{sl_ent, gen_reg[sl_ent], sl_line, sl_bmask});
       if (line_push && accepted_q.size() != 0) begin
         if (!push_suppress) sent_q.push_back(accepted_q[0]);
         void'(accepted_q.pop_front());
@@ -471,16 +567,62 @@ module ojv_st_chk #(
     end
   end
 
-  // Store writes after commit: a write belongs to a line item that st took
-  // for a store that has not been killed since its allocation, and a kill
-  // never names a store whose perform items have started
+  // Store writes after commit: an item is taken only for the store that now
+  // holds its entry, once that store has completed and before its end item,
+  // and a write goes out only while that same generation is live and never
+  // killed. A kill never names a store whose perform items have started.
+  a_sl_store_live :
+  assert property (@(posedge clk) disable iff (!rst_n) sl_valid && sl_ready |-> sl_store_ok)
+  else $error("st: item of entry %0d taken outside its store's perform pass", sl_ent);
   a_aw_store_live :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_new |-> aw_store_ok);
+  assert property (@(posedge clk) disable iff (!rst_n) aw_new |-> aw_store_ok)
+  else
+    $error(
+        "st: AW of entry %0d generation %0d, entry at generation %0d",
+        sent_q[0].ent,
+        sent_q[0].gen,
+        gen_reg[sent_q[0].ent]
+    );
   a_kill_not_performing :
   assert property (@(posedge clk) disable iff (!rst_n)
     kill_valid |-> (kill_ent & ent_items_reg & ent_live_reg) == '0);
   a_aw_with_w :
   assert property (@(posedge clk) disable iff (!rst_n) aw_new == w_new);
+
+  // The bytes of a write come from slots that its own store captured: a
+  // capture write lands only for a live store of the generation that issued
+  // its read, in a slot or image that store owns, and the assembly and the
+  // AGU read only what the entry's current store wrote. A read or response
+  // left over from a killed store therefore fails here, before any AW. Image
+  // reads are held to the writer only, since a released image still holds its
+  // store's data until another store writes it.
+  a_slot_write_live :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_wr_en |-> slot_write_ok)
+  else
+    $error(
+        "st: slot %0d written for entry %0d generation %0d, entry at generation %0d",
+        slot_wr_addr,
+        slot_wr_ent,
+        pb_gen_reg[2],
+        gen_reg[slot_wr_ent]
+    );
+  a_img_write_live :
+  assert property (@(posedge clk) disable iff (!rst_n) img_wr_en |-> img_write_ok)
+  else
+    $error(
+        "st: image %0d written for entry %0d generation %0d, entry at generation %0d",
+        img_wr_addr,
+        image_q[0].ent,
+        image_q[0].gen,
+        gen_reg[image_q[0].ent]
+    );
+  a_slot_read_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_rd_en && asm_bmask != '0 |-> slot_read_ok)
+  else $error("st: slot %0d read for entry %0d, not captured by its store", slot_rd_addr, asm_ent);
+  a_img_read_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) img_rd_valid |-> img_read_ok)
+  else
+    $error("st: image %0d read for entry %0d, not captured by its store", img_rd_addr, img_rd_ent);
 
   // Write IDs: no AWID again before its B, never more writes than entries
   a_aw_id_idle :
@@ -551,6 +693,8 @@ bind ojv_st ojv_st_chk #(
     .pa_st_req_ready  (pa_st_req_ready),
     .pa_st_req_reg    (pa_st_req_reg),
     .pa_st_rsp_valid  (pa_st_rsp_valid),
+    .img_rd_valid     (img_rd_valid),
+    .img_rd_ent       (img_rd_ent),
     .sl_valid         (sl_valid),
     .sl_ready         (sl_ready),
     .sl_end           (sl_end),
@@ -614,5 +758,55 @@ bind ojv_st ojv_st_chk #(
     .held_by_timeout  (u_wtrk.q_valid & u_wtrk.q_is_line & |(u_wtrk.overlap & u_wtrk.timeout_reg)),
     .push_ent         (u_asm.sh_ent_reg),
     .push_line        (u_asm.sh_line_reg),
-    .push_bmask       (u_asm.sh_bmask_reg)
+    .push_bmask       (u_asm.sh_bmask_reg),
+    .pb_ent           (u_cap.u_data.pb_ent_reg),
+    .slot_wr_en       (slot_wr_en),
+    .slot_wr_addr     (slot_wr_addr),
+    .pa_img           (u_cap.u_img.pa_img_reg),
+    .img_wr_en        (img_wr_en),
+    .img_wr_addr      (img_wr_addr),
+    .img_rd_addr      (img_ram_rd_addr),
+    .slot_rd_en       (slot_rd_en),
+    .slot_rd_addr     (slot_rd_addr),
+    .asm_ent          (u_asm.in_ent_reg),
+    .asm_bmask        (u_asm.in_bmask_reg)
+);
+
+// st sees no commit, so the link from a store item to ord's committed entry
+// is checked where both are visible
+module ojv_st_commit_chk #(
+    parameter NUM_OPS = 8
+) (
+    input wire                       clk,
+    input wire                       rst_n,
+    input wire                       sl_valid,
+    input wire                       sl_ready,
+    input wire [$clog2(NUM_OPS)-1:0] sl_ent,
+    input wire [        NUM_OPS-1:0] ord_valid,
+    input wire [        NUM_OPS-1:0] ord_committed,
+    input wire [        NUM_OPS-1:0] ord_started
+);
+
+  // An item st takes belongs to a committed store whose perform pass has started
+  a_sl_committed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sl_valid && sl_ready |-> ord_valid[sl_ent] && ord_committed[sl_ent] && ord_started[sl_ent])
+  else
+    $error(
+        "st: item of entry %0d taken while ord holds no committed, performing store there", sl_ent
+    );
+
+endmodule
+
+bind ojv_lsu ojv_st_commit_chk #(
+    .NUM_OPS(NUM_OPS)
+) u_ojv_st_commit_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .sl_valid     (sl_valid),
+    .sl_ready     (sl_ready),
+    .sl_ent       (sl_ent),
+    .ord_valid    (u_ord.valid_reg),
+    .ord_committed(u_ord.committed_reg),
+    .ord_started  (u_ord.started_reg)
 );
