@@ -327,7 +327,7 @@ Store properties
      - Concurrent SVA for Verilator
    * - ``st_commit``
      - ``kill_ent`` is exactly the set of live, uncommitted entries whose tag is in ``kill_mask``, so a kill never removes a committed store, even one whose tag a newer store already holds. A perform pass is named only for a live, committed store. Every new AW carries a line of a live, committed store of the current generation of its entry, so no killed or uncommitted store reaches AW and no line of an earlier occupant goes out after the entry is reused. AW and W of a line are first presented in the same cycle, so W carries only the lines that AW does. ``st_done`` comes only for a committed store whose end item has been taken.
-     - ``ojv_ord_chk``: ``a_kill_exact``, ``a_perform_committed``, ``a_kill_uncommitted``, ``a_nxt_perform``, ``a_st_done``. ``ojv_st_chk``: ``a_aw_store_live``, ``a_kill_not_performing``, ``a_aw_with_w``, ``a_sl_not_killed``.
+     - ``ojv_ord_chk``: ``a_kill_exact``, ``a_perform_committed``, ``a_kill_uncommitted``, ``a_nxt_perform``, ``a_st_done``. ``ojv_st_chk``: ``a_aw_store_live``, ``a_sl_store_live``, ``a_kill_not_performing``, ``a_aw_with_w``, ``a_sl_not_killed``. ``ojv_st_commit_chk``: ``a_sl_committed``.
    * - ``st_wid``
      - A new AW has an AWID below ``NUM_WIDS`` that has no AW without its B. An AW holds its ID and address until AWREADY. The AWs without a B never outnumber ``NUM_WIDS``. BREADY is high.
      - ``ojv_st_chk``: ``a_aw_id_idle``, ``a_in_flight``, ``a_aw_hold``, ``a_aw_fields``, ``a_bready``, ``a_freed_by_b``.
@@ -335,7 +335,29 @@ Store properties
      - The watched line leaves at most once: either one AW with its address and a WSTRB equal to its byte mask, or one error report of ``asm_err_*`` with its line and cause 4 and no AW. One of the two has happened before ``st_done`` of its store.
      - ``ojv_st_chk``: ``a_push_in_order``, ``a_aw_in_order``, ``a_done_drained``, ``a_suppressed_no_strobe``, ``a_suppressed_reported``.
 
-The harness asserts these on its own shadows, while the SVA split them along the unit boundary. In simulation ``ojv_ord_chk`` shows that a kill names exactly the uncommitted entries and that only committed stores get a perform pass. ``ojv_st_chk`` shows that every AW belongs to a line item that ``st`` took for a store that has not been killed since its allocation, that a kill never names a store whose perform items have started, and, with an in-order queue of the line items, that each item leaves the assembly once with its own line and mask and then goes out once with its own strobes unless its strobes were cleared for a bad byte. The link between the two, that the AGU and ``xlat`` pass on only the items of the pass that ``ord`` named, is assumed by the proofs. In simulation ``ojv_agu_chk`` checks that a pass is taken only while it is named and that the items of one pass are consecutive, and ``ojv_xlat_chk`` that ``xlat`` releases the items it took, but no single assertion ties a store item to its perform pass.
+The harness asserts these on its own shadows, while the SVA split them along the unit boundary. In simulation ``ojv_ord_chk`` shows that a kill names exactly the uncommitted entries and that only committed stores get a perform pass. ``ojv_st_chk`` follows each op-table entry by its generation, a count of its allocations (``st_alloc``), and keeps for the entry's current store whether it has been killed, has reported capture done, has had an item taken and has had its end item taken. Every line item is stamped with the generation of its entry when ``st`` takes it. ``a_sl_store_live`` requires the entry's current store to have completed its capture, not to have been killed and not yet to have had its end item taken, and ``a_aw_store_live`` requires that at AW the item's generation is still the entry's current one and that this store is live, completed and never killed. A kill never names a store whose perform items have started. With an in-order queue of the line items, each item leaves the assembly once with its own line and mask and then goes out once with its own strobes unless its strobes were cleared for a bad byte. ``st`` sees no commit, so ``ojv_st_commit_chk``, bound into ``ojv_lsu``, checks with ``a_sl_committed`` that every item ``st`` takes names an entry that ``ord`` holds as a committed store whose perform pass has started. Together these give the SVA form of the AW assertion of ``st_commit``: every AW carries a line of a live, committed store of the current generation of its entry.
+
+The bytes of an AW are tied to its store through the data slots. The checker stamps every capture read with the generation of its store when it is issued, on port B (``m_vrfb_valid``) and on port A (the request handshake), and requires a slot or image write (``a_slot_write_live``, ``a_img_write_live``) to come from a store of that generation that is live, not killed in that cycle or before, and owns the slot or image. It keeps the store and generation that last wrote each slot and image. ``a_slot_read_owned`` requires every slot read of the assembly for a line with strobes to hit a slot that the line's store owns and that this store's capture wrote in its current generation, and ``a_img_read_owned`` requires of every image read of the AGU that the entry's current store wrote the image. It does not ask for ownership, since a released image still holds its store's data until another store writes it. So a read or port-A response left over from a killed store fails at its write, whether or not the entry has been reused, and before any AW. The bytes that the assembly takes from its carry register are not followed, and neither are addresses.
+
+The link from a pass to its items, that the AGU and ``xlat`` pass on only the items of the pass that ``ord`` named, is assumed by the proofs. In simulation ``ojv_agu_chk`` checks that a pass is taken only while it is named and that the items of one pass are consecutive, and ``ojv_xlat_chk`` that ``xlat`` releases the items it took. An item left over from an earlier store of the entry, taken while the entry's current store is itself in its perform pass, still passes every assertion above, because a store item carries its entry and not its generation.
+
+We planted one fault to see these assertions fire. It is a deliberate test bug, applied to a copy of ``rtl/`` and never to the product.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line
+     - Old text
+     - New text
+     - Effect
+   * - ``ojv_st_cap_img.v`` 245
+     - ``pq_pop_live = pa_st_rsp_valid & ~pq_drop_reg[pq_head_reg] & ~killed[pq_head_ent];``
+     - ``pq_pop_live = pa_st_rsp_valid & ~killed[pq_head_ent];``
+     - a port-A response that arrives after its store was killed is written to the store's former image and counted for its entry
+
+On this copy ``a_img_write_live`` stopped 13 of 16 top-level runs: ``random_kills`` seeds 1 to 10, ``scatter_kill`` seed 1 and ``random_scatter`` seeds 1 and 2. The first failure of ``random_kills`` seed 1 is at 1635 ns (cycle 164), image 0 of entry 2. ``kill_inflight``, ``store_tag_reuse`` and ``scatter_waits_through_kills`` passed, so no stale response reached an image in them. With the checker's errors counted instead of stopping the run (``+verilator+error+limit+100000``), the same 13 runs fired it 147 times, 2 to 23 times each, and every one of them still ended with PASS, so the reference model does not see this fault in these runs. Built with the st checker as it was before the generation checks, the copy passes all 13.
+
+In all of these firings the entry still held the killed store. A response comes two cycles after its request, and ``ord`` gives a killed entry to a new store in the cycle after the kill at the earliest, which the checker sees one cycle later. A stale response therefore meets a reused entry only when it was requested in the kill cycle and the entry is given to a new store in the very next cycle, which no run showed. So the generation compare of these assertions has not fired on a planted fault. The kill bit fired first every time.
 
 Store environment
 ~~~~~~~~~~~~~~~~~
