@@ -45,7 +45,7 @@ This is release 1.0 (the `ID` register reads 0x4F4A5610). It performs:
 - load holds behind older stores on overlapping physical ranges (aliases included);
 - the APB register map of doc/interface.rst with the identification and configuration registers, both watchdog limits, saturating corrected-error counters per buffer, a four-entry error log of AXI write errors, write timeouts, store-buffer and load double-bit errors (cause, physical line address, AXI ID, drop count and overflow), and the interrupt with its status and enable; the C header `sw/ojv_regs.h` gives the same map.
 
-Every output port is driven from a flop, apart from the reset gating of the valid and ready outputs, so no path runs from an input port to an output port.
+Every output port is driven from a flop. The only input that reaches an output in the same cycle is `rst_n`, which holds the valid and ready outputs low during reset and also reaches `irq` and `m_vrfa_reg`. The port-to-port check of `make synth` finds no other path on the full netlist of this release.
 
 ## Build and test
 
@@ -60,7 +60,7 @@ runs, in order:
 | `make lint` | Verilator -Wall and slang on the simulation build and on the synthesis build (register-file macros), and the compile-time checks of the C register header |
 | `make elab` | Yosys elaboration of the whole design: no latch, no combinational loop, no undriven or multiply driven net |
 | `make test` | a check that every test the design review cites exists; the unit testbenches of agu (contiguous engine), agu_elem (element engine), rtrk, st, coal (coalescer and list fills) and secded (the codec), built side by side; every top-level test of `dv/tests/list.txt` against the reference model, with the performance tests; one random test on the synthesis build (register-file macros); and the co-simulation against QEMU (`make cosim`). The RTL builds carry the coverage counters |
-| `make formal` | bounded SymbiYosys proofs at VLEN 128: the read-ID lifecycle, kill drain, load completion and double-bit errors of the read side, exactly-once completion, and the store side (no write from a killed or uncommitted store, the write-ID lifecycle, every strobed byte sent once) |
+| `make formal` | SymbiYosys proofs. Bounded at VLEN 128: the read-ID lifecycle, kill drain, load completion and double-bit errors of the read side, exactly-once completion, and the store side (no write from a killed or uncommitted store, the write-ID lifecycle, every strobed byte sent once). Unbounded at product size: the setup IDs of the AGU element engine (distinct IDs, and a landing only in the entry that waits for it) |
 | `make coverage` | line, branch and cover-point coverage of the RTL, merged from the runs of `make test` (which it runs first when called alone) |
 | `make mutants` | the 39 one-line deliberate test bugs of `dv/mutants/table.tsv`, each applied to a copy of the RTL and run against the test that must catch it |
 
@@ -75,7 +75,7 @@ Outside CI:
 | `make soak` | the random top-level tests that `dv/soak.sh` lists, each on 100 consecutive seeds from `SOAK_SEED` (default 1000) that no CI list runs, `JOBS` at a time; it fails as `make test` does, and the logs of failing runs stay in `build/soak/logs` |
 | `make eqy-splits` | eqy proofs that the module splits of this release, and the earlier move of the xlat queue state into `ojv_xlat_pend`, left the logic unchanged (needs the git history) |
 
-`make soak` ran once, on the RTL before this release's two fixes (the element engine's setup IDs, review row L8, and the wb hang of doc/formal.rst), with `SOAK_COUNT=50` stopped after seed 1036: 480 of 481 runs passed, and the one failure (`reset_ecc_state` seed 1001) was a testbench fault, since fixed. On the released RTL the same tests but `reset_ecc_state` ran on seeds 3000 to 3013 from the `make test` build, outside `make soak`: 167 of 168 passed. `reset_in_flight` seed 3009 failed in the test, which asked the core model to kill an op that was committed before the kill could be driven; the test now holds commits until the kill is driven, and that seed (now in the list) and seeds 1, 2 and 3000 to 3004 pass. The full 100 seeds have not run on this RTL.
+`make soak` ran on the RTL of this release with `SOAK_SEED=5000` (seeds 5000 to 5099, 1,300 runs, three at a time beside the layout runs, about two hours): 1,299 passed. `random_faults` seed 5092 stopped on the testbench's cycle watchdog, 20,000 cycles without a completion, while an ordered `vloxei8` with 512 elements was still reading one element at a time at about 75 cycles per read. It was making progress, so the watchdog now adds one worst-case round trip per element of every held ordered indexed op, and the seed, which passes since, is in `dv/tests/list.txt`. The change only raises the limit that those 1,299 runs stayed under, with the same stimulus. The soak ran before the new generation checks of the st checker were merged (doc/formal.rst), so they have seen the 196 runs of `make test` but not the soak seeds.
 
 `make eqy-splits` proved every one of its nine runs equivalent, 9,091 partitions in all, in 42 minutes with two jobs per run on the shared machine (doc/formal.rst): the splits of `ojv_wb`, `ojv_ord`, `ojv_xlat`, `ojv_st_cap` and `ojv_agu_contig`, the piece fields of `ojv_agu_elem_pipe`, the tick counters of both trackers moved into `ojv_wdog_tick`, and the move into `ojv_xlat_pend`.
 
@@ -124,12 +124,14 @@ The figures below have no target. They measure the cases that the known issues n
 
 | Synthesis at the slow corner (WC), 2350 ps clock | Measured | Make target |
 | --- | --- | --- |
-| Cells, macros included / macros | 515,172 / 41 (33 `fakeregfile_64x64`, 8 `fakeregfile_128x64`) | `make synth` |
-| Area | 74,851 µm² | `make synth` |
-| WNS / failing endpoints | 0 / 0 (worst slack +74.7 ps, `s_kill_tag` to `m_cpl_valid`) | `make synth` |
-| Worst slack of paths from `rst_n` | +154.0 ps | `make synth` |
+| Cells, macros included / macros | 513,439 / 41 (33 `fakeregfile_64x64`, 8 `fakeregfile_128x64`) | `make synth` |
+| Area | 74,674.5 µm² | `make synth` |
+| WNS / TNS / failing endpoints | 0 / 0 / 0 (worst slack +98.1 ps, `u_disp.kill_mask` to `u_agu.u_coal.slot_pcs_reg`) | `make synth` |
+| Worst slack of paths from `rst_n` | +34.3 ps | `make synth` |
+| Paths from an input port other than `rst_n` to an output port | 0 | `make synth` |
+| Wall time / peak memory | 98 min / 4.9 GB, on the 8-core machine beside the layout runs and the soak (load average near 20) | `make synth` |
 
-These synthesis figures come from the RTL of the previous release. Since then the path from `s_kill_tag` to `m_cpl_valid` (its worst endpoint above) and the path from `s_tlb_valid` to `m_tlb_valid` were removed, five modules were split without a change of logic, and the identification register changed. `make synth` on the RTL of this release did not finish (doc/synthesis.rst): a run on the RTL before this release's two fixes stopped at its 90-minute limit in the ABC mapping, with the machine's load average near 25, and a second run with a 4-hour limit was stopped unfinished to free memory for the final CI check. So this release has no synthesis figures of its own, and the new port-to-port check of `make synth` has not yet run on the full netlist.
+These come from one run of `make synth` on the RTL of this release (doc/synthesis.rst). The netlist has no placement and no wire load. The flow also reports 266 maximum-slew and 5 maximum-capacitance violations, which synthesis does not repair. The full netlist is not laid out, and the unit runs below repair their own before routing. The worst path runs from the kill mask of `ojv_disp` to the coalescer's slot registers, between two units that the layout split puts in different runs.
 
 Layout (`make pnr`) runs unit by unit from one config and SDC at the 2350 ps clock, each run under 50,000 cells: `disp`, `ord`, `xlat`, `rtrk`, `regs`, the parts of `ojv_agu` and `cpl_arb` at product size, `wb` at VLEN 128 with 16 read IDs and `st` at VLEN 128 with 8 write-tracker entries (doc/synthesis.rst, Layout). Two runs of the split have finished and pass every check of `syn/pnr_check.py`, on RTL that this release did not change:
 
