@@ -1360,25 +1360,38 @@ module tb_ojv_st;
     return (cur_ent < 0) && (perf_q.size() == 0);
   endfunction
 
-  // Run a batch of stores and wait for every one to finish
+  // Run a batch of stores, wait for every one to finish, then 40 quiet cycles.
+  // The three stages share one call of step(), because Verilator inlines it at
+  // every call.
   task automatic run_batch(input int count, input int limit);
     int t;
+    int stage;
+    int quiet;
     gen_on = 1'b1;
     gen_count = count;
     t = 0;
-    while ((gen_count > 0 || !all_quiet()) && t < limit) begin
-      if (gen_mode == 1 && $urandom_range(0, 15) == 0) overlap_base = $urandom_range(0, 3) * 64;
-      step();
-      t++;
+    stage = 0;
+    quiet = 0;
+    while (stage < 3) begin
+      if (stage == 0 && !((gen_count > 0 || !all_quiet()) && t < limit)) begin
+        gen_on = 1'b0;
+        stage  = 1;
+      end
+      if (stage == 1 && !(any_in_flight() && t < limit)) begin
+        check(t < limit, $sformatf("batch finished within %0d cycles", limit));
+        kill_pct = 0;
+        stage = 2;
+      end
+      if (stage == 2 && quiet == 40) begin
+        stage = 3;
+      end else begin
+        if (stage == 0 && gen_mode == 1 && $urandom_range(0, 15) == 0)
+          overlap_base = $urandom_range(0, 3) * 64;
+        step();
+        if (stage == 2) quiet++;
+        else t++;
+      end
     end
-    gen_on = 1'b0;
-    while (any_in_flight() && t < limit) begin
-      step();
-      t++;
-    end
-    check(t < limit, $sformatf("batch finished within %0d cycles", limit));
-    kill_pct = 0;
-    repeat (40) step();
     check(ce_sd_got == ce_sd_exp && ce_oi_got == ce_oi_exp, $sformatf(
           "corrected counts slots %0d/%0d images %0d/%0d (got/want)",
           ce_sd_got,
@@ -1394,6 +1407,9 @@ module tb_ojv_st;
   endtask
 
   initial begin
+    int batch_count;
+    int batch_limit;
+
     // Stimulus seed; +tbseed=N picks another
     if (!$value$plusargs("tbseed=%d", tb_seed)) tb_seed = 32'h5eed_0057;
     void'($urandom(tb_seed));
@@ -1425,101 +1441,155 @@ module tb_ojv_st;
     repeat (5) @(posedge clk);
     #1 rst_n = 1'b1;
 
-    // Random stores with kills, backpressure, out-of-order B and errors
-    gen_mode = 0;
-    kill_pct = 2;
-    run_batch(400, 40000);
-    $display("random: %0d stores, %0d done, %0d killed (%0d in capture), %0d writes", stores_made,
-             stores_done, stores_killed, capt_kills, writes_seen);
-    check(capt_kills > 10, "kills during capture were exercised");
+    // Every phase runs its batch through the one call below, because Verilator
+    // inlines a task at each call site and a batch holds the whole driver and
+    // monitor
+    for (int phase = 0; phase < 8; phase++) begin
+      case (phase)
+        // Random stores with kills, backpressure, out-of-order B and errors
+        0: begin
+          gen_mode = 0;
+          kill_pct = 2;
+          batch_count = 400;
+          batch_limit = 40000;
+        end
 
-    // Many stores on a few lines, so strobes overlap
-    gen_mode = 1;
-    kill_pct = 1;
-    run_batch(200, 40000);
-    $display("overlap: %0d writes, %0d same-line meetings, %0d cycles held", writes_seen,
-             holds_seen, held_cycles);
-    check(held_cycles > 100, "overlap holds were exercised");
+        // Many stores on a few lines, so strobes overlap
+        1: begin
+          gen_mode = 1;
+          kill_pct = 1;
+          batch_count = 200;
+          batch_limit = 40000;
+        end
 
-    // List stores mixed with contiguous ones, with kills, backpressure and errors
-    gen_mode = 3;
-    kill_pct = 2;
-    list_pct = 60;
-    run_batch(300, 80000);
-    $display(
-        "list: %0d list stores, %0d list lines, %0d from several registers, %0d with bytes written twice, %0d split elements, %0d list stores killed, up to %0d images",
-        list_stores, list_lines, multi_slot_lines, dup_byte_lines, split_elems, list_kills,
-        max_nimg);
+        // List stores mixed with contiguous ones, with kills, backpressure and errors
+        2: begin
+          gen_mode = 3;
+          kill_pct = 2;
+          list_pct = 60;
+          batch_count = 300;
+          batch_limit = 80000;
+        end
 
-    // Ordered indexed stores with slow B responses
-    gen_mode  = 4;
-    kill_pct  = 1;
-    list_pct  = 100;
-    ord_b_max = 60;
-    run_batch(60, 80000);
-    ord_b_max = 0;
-    $display("ordered: %0d ordered writes, %0d cycles an ordered line waited for a B", ord_writes,
-             ord_held_cycles);
-    check(list_lines > 500, "list lines were assembled");
-    check(multi_slot_lines > 100, "list lines from several registers");
-    check(dup_byte_lines > 50, "list lines with bytes written twice");
-    check(split_elems > 50, "split elements");
-    check(list_kills > 5, "kills of list stores before commit");
-    check(max_nimg == MAX_IMG, "a store with nine images");
-    check(ord_writes > 100, "ordered writes");
-    check(ord_held_cycles > 200, "ordered lines waited for an earlier B");
+        // Ordered indexed stores with slow B responses
+        3: begin
+          gen_mode = 4;
+          kill_pct = 1;
+          list_pct = 100;
+          ord_b_max = 60;
+          batch_count = 60;
+          batch_limit = 80000;
+        end
 
-    // Single- and double-bit errors planted in slots and images after capture
-    gen_mode = 3;
-    kill_pct = 2;
-    list_pct = 50;
-    inj_pct  = 40;
-    run_batch(300, 80000);
-    inj_pct = 0;
-    $display(
-        "secded: slots %0d single %0d double, images %0d single %0d double; %0d/%0d slot and %0d/%0d image corrections, %0d lines dropped, %0d image reads with a bad granule",
-        slot_sbes, slot_dbes, img_sbes, img_dbes, ce_sd_got, ce_sd_exp, ce_oi_got, ce_oi_exp,
-        lines_dropped, bad_img_reads);
-    check(slot_sbes > 50 && slot_dbes > 10 && img_sbes > 10 && img_dbes > 3,
-          "errors planted in slots and images");
-    check(ce_sd_exp > 20 && ce_oi_exp > 10, "corrections counted");
-    check(lines_dropped > 5 && bad_img_reads > 3, "dropped lines and bad image granules");
+        // Single- and double-bit errors planted in slots and images after capture
+        4: begin
+          gen_mode = 3;
+          kill_pct = 2;
+          list_pct = 50;
+          inj_pct = 40;
+          batch_count = 300;
+          batch_limit = 80000;
+        end
 
-    // Write watchdog: some B responses held past the limit, on overlapping lines
-    gen_mode   = 1;
-    kill_pct   = 1;
-    wdog_limit = 16'd40;
-    hold_pct   = 8;
-    run_batch(200, 60000);
-    hold_pct   = 0;
-    wdog_limit = 16'h1000;
-    $display(
-        "watchdog: %0d timeouts, %0d late B (%0d with an error), %0d cycles a line waited for a timed-out write",
-        timeouts_seen, late_bs, late_b_errors, tmo_held_cycles);
-    check(timeouts_seen > 20 && late_bs == timeouts_seen, "timeouts and their late B responses");
-    check(late_b_errors > 0, "a late B with an error response reports nothing");
-    check(tmo_held_cycles > 20, "lines held by a timed-out write");
+        // Write watchdog: some B responses held past the limit, on overlapping lines
+        5: begin
+          gen_mode = 1;
+          kill_pct = 1;
+          wdog_limit = 16'd40;
+          hold_pct = 8;
+          batch_count = 200;
+          batch_limit = 60000;
+        end
 
-    // LMUL-8 vse64 streams, aligned then misaligned, memory without backpressure
-    gen_mode = 2;
-    ready_pct = 100;
-    err_pct = 0;
-    b_lat_min = 20;
-    b_lat_max = 20;
-    commit_pct = 100;
-    sl_pct = 100;
-    foreach (overlap_base_list[i]) begin
-      overlap_base = overlap_base_list[i];
-      tp_on = 1'b1;
-      tp_first = -1;
-      tp_lines = 0;
-      run_batch(40, 20000);
-      tp_on = 1'b0;
-      $display("vse64 LMUL-8 base offset %0d: %0d lines in %0d cycles, %0.3f lines/cycle",
-               overlap_base, tp_lines, tp_last - tp_first + 1,
-               real'(tp_lines) / real'(tp_last - tp_first + 1));
-      check(real'(tp_lines) / real'(tp_last - tp_first + 1) >= 0.9,
-            "vse64 stream reaches 0.9 lines/cycle");
+        // LMUL-8 vse64 streams, aligned then misaligned, memory without backpressure
+        default: begin
+          if (phase == 6) begin
+            gen_mode = 2;
+            ready_pct = 100;
+            err_pct = 0;
+            b_lat_min = 20;
+            b_lat_max = 20;
+            commit_pct = 100;
+            sl_pct = 100;
+          end
+          overlap_base = overlap_base_list[phase-6];
+          tp_on = 1'b1;
+          tp_first = -1;
+          tp_lines = 0;
+          batch_count = 40;
+          batch_limit = 20000;
+        end
+      endcase
+
+      run_batch(batch_count, batch_limit);
+
+      case (phase)
+        0: begin
+          $display("random: %0d stores, %0d done, %0d killed (%0d in capture), %0d writes",
+                   stores_made, stores_done, stores_killed, capt_kills, writes_seen);
+          check(capt_kills > 10, "kills during capture were exercised");
+        end
+
+        1: begin
+          $display("overlap: %0d writes, %0d same-line meetings, %0d cycles held", writes_seen,
+                   holds_seen, held_cycles);
+          check(held_cycles > 100, "overlap holds were exercised");
+        end
+
+        2: begin
+          $display(
+              "list: %0d list stores, %0d list lines, %0d from several registers, %0d with bytes written twice, %0d split elements, %0d list stores killed, up to %0d images",
+              list_stores, list_lines, multi_slot_lines, dup_byte_lines, split_elems, list_kills,
+              max_nimg);
+        end
+
+        3: begin
+          ord_b_max = 0;
+          $display("ordered: %0d ordered writes, %0d cycles an ordered line waited for a B",
+                   ord_writes, ord_held_cycles);
+          check(list_lines > 500, "list lines were assembled");
+          check(multi_slot_lines > 100, "list lines from several registers");
+          check(dup_byte_lines > 50, "list lines with bytes written twice");
+          check(split_elems > 50, "split elements");
+          check(list_kills > 5, "kills of list stores before commit");
+          check(max_nimg == MAX_IMG, "a store with nine images");
+          check(ord_writes > 100, "ordered writes");
+          check(ord_held_cycles > 200, "ordered lines waited for an earlier B");
+        end
+
+        4: begin
+          inj_pct = 0;
+          $display(
+              "secded: slots %0d single %0d double, images %0d single %0d double; %0d/%0d slot and %0d/%0d image corrections, %0d lines dropped, %0d image reads with a bad granule",
+              slot_sbes, slot_dbes, img_sbes, img_dbes, ce_sd_got, ce_sd_exp, ce_oi_got, ce_oi_exp,
+              lines_dropped, bad_img_reads);
+          check(slot_sbes > 50 && slot_dbes > 10 && img_sbes > 10 && img_dbes > 3,
+                "errors planted in slots and images");
+          check(ce_sd_exp > 20 && ce_oi_exp > 10, "corrections counted");
+          check(lines_dropped > 5 && bad_img_reads > 3, "dropped lines and bad image granules");
+        end
+
+        5: begin
+          hold_pct   = 0;
+          wdog_limit = 16'h1000;
+          $display(
+              "watchdog: %0d timeouts, %0d late B (%0d with an error), %0d cycles a line waited for a timed-out write",
+              timeouts_seen, late_bs, late_b_errors, tmo_held_cycles);
+          check(timeouts_seen > 20 && late_bs == timeouts_seen,
+                "timeouts and their late B responses");
+          check(late_b_errors > 0, "a late B with an error response reports nothing");
+          check(tmo_held_cycles > 20, "lines held by a timed-out write");
+        end
+
+        default: begin
+          tp_on = 1'b0;
+          $display("vse64 LMUL-8 base offset %0d: %0d lines in %0d cycles, %0.3f lines/cycle",
+                   overlap_base, tp_lines, tp_last - tp_first + 1,
+                   real'(tp_lines) / real'(tp_last - tp_first + 1));
+          check(real'(tp_lines) / real'(tp_last - tp_first + 1) >= 0.9,
+                "vse64 stream reaches 0.9 lines/cycle");
+        end
+      endcase
     end
 
     $display("%0d passed, %0d failed", passed, failed);
