@@ -811,6 +811,21 @@ module tb_ojv_agu_elem;
 
   initial begin
     real rate;
+    string phase_name[8] = '{
+        "strided",
+        "indexed",
+        "segment",
+        "mixed",
+        "abort",
+        "kill",
+        "list stores",
+        "store kill"
+    };
+    int phase_count[8] = '{300, 300, 300, 600, 300, 300, 400, 300};
+    int phase_kind[8] = '{`OJV_MOP_STRIDE, `OJV_MOP_IDXU, `OJV_MOP_UNIT, -1, -1, -1, -1, -1};
+    int phase_abort[8] = '{0, 0, 0, 0, 30, 0, 0, 0};
+    int phase_kill[8] = '{0, 0, 0, 0, 0, 30, 0, 20};
+    int phase_store[8] = '{0, 0, 0, 0, 0, 0, 100, 50};
     pass_valid = 1'b0;
     pass_rec   = '0;
     pass_ent   = '0;
@@ -835,23 +850,23 @@ module tb_ojv_agu_elem;
     rst_n = 1'b1;
     repeat (2) @(posedge clk);
 
-    run_passes(300, `OJV_MOP_STRIDE, 0);
-    $display("strided     %0d pieces checked, %0d failures", checked, failed);
-    run_passes(300, `OJV_MOP_IDXU, 0);
-    $display("indexed     %0d pieces checked, %0d failures", checked, failed);
-    run_passes(300, `OJV_MOP_UNIT, 0);
-    $display("segment     %0d pieces checked, %0d failures", checked, failed);
-    run_passes(600, -1, 0);
-    $display("mixed       %0d pieces checked, %0d failures", checked, failed);
-    run_passes(300, -1, 30);
-    $display("abort       %0d pieces checked, %0d failures", checked, failed);
-    run_passes(300, -1, 0, 30);
-    $display("kill        %0d pieces checked, %0d failures", checked, failed);
-    run_passes(400, -1, 0, 0, 100);
-    $display("list stores %0d pieces checked, %0d poison reports, %0d image errors, %0d failures",
-             checked, poison_seen, err_seen, failed);
-    run_passes(300, -1, 0, 20, 50);
-    $display("store kill  %0d pieces checked, %0d failures", checked, failed);
+    // Each phase runs through the one call of run_passes below, because every
+    // call of a task is inlined by Verilator
+    for (int phase = 0; phase < 8; phase++) begin
+      run_passes(phase_count[phase], phase_kind[phase], phase_abort[phase], phase_kill[phase],
+                 phase_store[phase]);
+      if (phase != 6)
+        $display("%-12s%0d pieces checked, %0d failures", phase_name[phase], checked, failed);
+      else
+        $display(
+            "%-12s%0d pieces checked, %0d poison reports, %0d image errors, %0d failures",
+            phase_name[phase],
+            checked,
+            poison_seen,
+            err_seen,
+            failed
+        );
+    end
     run_poison_directed();
     if (poison_seen == 0 || err_seen == 0) fail("no poison or image error seen");
     run_short(64, 1'b0, rate);
