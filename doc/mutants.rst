@@ -37,11 +37,36 @@ A row leaves the table only when its mutant does not build or its line is gone. 
 Running a row
 -------------
 
-``make mutants`` runs ``dv/mutants/run.sh`` for the rows of every unit in ``dv/mutants/units.txt``, which lists the units whose own tests pass. For each row the script copies ``rtl/``, checks that the old text is on the named line and replaces it, runs ``slang`` on the copy, then builds the row's test from the copy with the same Verilator command as ``dv/unit/run_unit.sh`` or ``dv/run_tests.sh``, with bound checkers and assertions on. We build at ``-O0`` because compile time dominates and every run is short. One row runs per core by default (``MUTANT_JOBS``), and the wall-clock limit of one test run is 120 s (``MUTANT_TIMEOUT``). ``MUTANT_ROWS`` takes row ids separated by spaces and runs only those rows of the listed units; an id that is not among them fails the run.
+``make mutants`` runs ``dv/mutants/run.sh`` for the rows of every unit in ``dv/mutants/units.txt``, which lists the units whose own tests pass. For each row the script copies ``rtl/``, checks that the old text is on the named line and replaces it, runs ``slang`` on the copy, then builds the row's test from the copy with the same Verilator command as ``dv/unit/run_unit.sh`` or ``dv/run_tests.sh``, with bound checkers and assertions on. We build at ``-O0`` because compile time dominates and every run is short. One job runs per core by default (``MUTANT_JOBS``). ``MUTANT_ROWS`` takes row ids separated by spaces and runs only those rows of the listed units; an id that is not among them fails the run.
 
 Before trusting a kill, the script also builds the unmodified RTL once per testbench and runs every named test on it. A row whose test fails without the mutant is reported as unchecked.
 
-A mutant changes one line, so nearly all of the C++ that Verilator writes for it is the same as for the unmodified build. The builds therefore compile through ccache (``OBJCACHE``) with its cache in ``build/ccache/``, keep one C++ file per split (``--output-groups 0``) and leave out the precompiled header, whose contents differ from build to build and would make every file miss. The unmodified builds run first, side by side, and fill the cache. The rows then start, those with an equivalence proof first because they take longest, and each recompiles only the few files that its line touches. Without ccache the script says so and compiles everything.
+The verdict of a run comes from the testbench alone: a ``FAIL`` line, a failed assertion or the testbench's own cycle watchdog. Every testbench that the table names bounds a run in cycles (a watchdog, and in the ``st`` testbench a cycle limit per batch of stores), so a mutant that stops progress is caught after a fixed number of cycles, however slow the machine is. The wall-clock limit of one test run (``MUTANT_TIMEOUT``, one hour) only stops a simulator that hangs inside one evaluation. It is far above the longest correct run, and a run it stops counts as no kill. An earlier limit of 120 s was reached by correct runs of ``top:random 1``, ``top:random_gather 1`` and ``unit:st`` on a loaded 8-core machine, which made ten rows unchecked.
+
+A mutant changes one line, so nearly all of the C++ that Verilator writes for it is the same as for the unmodified build. The builds therefore compile through ccache (``OBJCACHE``) with its cache in ``build/ccache/``, keep one C++ file per split (``--output-groups 0``) and leave out the precompiled header, whose contents differ from build to build and would make every file miss. They also turn off Verilator's DFG optimizer (``-fno-dfg``). It declares its temporaries in the model's class header, which every C++ file includes, and with it 9 of the 39 rows added or removed one there and recompiled the whole testbench. Without it no row changes a header, and the C++ of a row differs from that of the unmodified build in one to eight files. Verilator then reports four word-level combinational loops of the unmodified RTL (``UNOPTFLAT``), which the mutant builds waive as the coverage build does. ``make elab`` finds no combinational loop in the RTL.
+
+Each unmodified build is a job of its own and fills the cache for its testbench. A row starts as soon as the unmodified build of its testbench has finished, so the unit rows run while the top-level build, which is as large as the unit builds together, is still compiling. That build starts first and compiles with half of the jobs. The rows with an equivalence proof start before the others because they take longest, and each row recompiles only the few files that its line touches. Without ccache the script says so and compiles everything.
+
+Each equivalence proof of a row joins all bits of a net into one partition (``join *`` in its ``[collect]`` section). Left to itself, eqy gives every bit of a wide net a partition of its own and runs Yosys once per partition, so nearly all of its time went to one-bit proofs of unchanged logic. Joining changes only how the matched nets are grouped. Every matched bit is still compared, and a partition still assumes equal values only on the matched nets that drive it from outside. A bit of a joined net that feeds another bit of the same net is computed inside the partition instead of being assumed equal, so a joined proof assumes less than the proof per bit, never more.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Partitions, one per bit
+     - Partitions, one per net
+   * - ``M12``
+     - 2,313
+     - 204
+   * - ``M35``
+     - 4,333
+     - 45
+   * - ``M42``
+     - 2,244
+     - 137
+   * - ``M44``
+     - 7,454
+     - 179
 
 .. list-table::
    :header-rows: 1
@@ -374,11 +399,11 @@ Before those runs the top-level testbench did not build on this RTL. The bound c
 
 ``M46`` (the group end of a walk of up to four fields) keeps the walker on the first group of every pass whose fields fit in one group. The walker goes on sending beats and never takes the next pass, so the testbench's idle watchdog never fired, and the failures the run had found were lost in the simulator's output buffer when the wall-clock limit stopped it. The testbench now also ends a run when an offered pass has waited 50,000 cycles without being taken, and it flushes each failure line as it prints it. With both, ``run.sh`` reports ``M46`` killed by wrong pieces from the first pass on, and the new watchdog ended that run after about 6 s of wall time.
 
-``M42`` (``st``, the default of the write tracker's done pick) survived ``unit:st`` and is proved equivalent by ``dv/mutants/eqy/M42.eqy``. The default reaches ``done_ent_reg`` only in a cycle in which no store is done, and the only reader of ``st_done_ent``, the op table in ``ojv_ord``, uses it only while ``st_done_valid`` is high. The proof cuts the tracker's two done registers open with ``expose -evert-dff``, so both designs see the same register values, and compares their next values through ``dv/mutants/eqy/ojv_st_wtrk_view.v``, which hides the next entry number where the next done bit is low. Every other register and output of the tracker is compared as it is. The earlier eqy run stopped after 25 minutes because the sat strategy does not finish on the entry writes of the 32 tracker entries. Here sat is stopped after 30 s per partition and the rest goes to ``abc pdr``, which proves such a partition in about 5 s. It took 4 min 32 s on two jobs, with 2 of its 2,244 partitions proved by ``abc pdr``, and ``run.sh`` reports the row equivalent. In a first version, which left the done bit matched, sat found the view and ``ended_next`` not equivalent, because eqy then cut the pick off from its valid bit, so the done bit is now unmatched as well.
+``M42`` (``st``, the default of the write tracker's done pick) survived ``unit:st`` and is proved equivalent by ``dv/mutants/eqy/M42.eqy``. The default reaches ``done_ent_reg`` only in a cycle in which no store is done, and the only reader of ``st_done_ent``, the op table in ``ojv_ord``, uses it only while ``st_done_valid`` is high. The proof cuts the tracker's two done registers open with ``expose -evert-dff``, so both designs see the same register values, and compares their next values through ``dv/mutants/eqy/ojv_st_wtrk_view.v``, which hides the next entry number where the next done bit is low. Every other register and output of the tracker is compared as it is. The earlier eqy run stopped after 25 minutes because the sat strategy does not finish on the entry writes of the 32 tracker entries. Here sat is stopped after 30 s per partition and the rest goes to ``abc pdr``, which proves such a partition in about 5 s. It took 4 min 32 s on two jobs, with 2 of its 2,244 partitions proved by ``abc pdr``, and ``run.sh`` reports the row equivalent. With one partition per net (Running a row above) it has 137 partitions, and the same two go to ``abc pdr``. In a first version, which left the done bit matched, sat found the view and ``ended_next`` not equivalent, because eqy then cut the pick off from its valid bit, so the done bit is now unmatched as well.
 
 ``M43`` (``wb``, the restore request counted as taken when it is valid or when the AGU is ready) survived ``gather_trap_vd_is_vs2 1``, where the AGU is idle when the request comes. ``pm_g5_restore_with_fill 1`` and ``gather_fault_with_fill 1`` also passed on a copy with the mutant, because the AGU was free again by the time the trap reached the head of the completion queue. The new top-level test ``restore_behind_busy_agu`` puts twelve LMUL-8 ``vle64`` behind a gather that traps, and holds the beats of the gather's lower lines 30 to 105 cycles, so the restore request comes while the AGU is still busy and must stay up. It passes on the unmodified RTL, and on ``M43`` the request drops after one cycle and the ``wb`` checker's assertion ``a_rs_req_stable`` fires.
 
-``M44`` (``agu``, the reset value of the setup entries' prep bits) survived ``unit:agu_elem`` and is proved equivalent by ``dv/mutants/eqy/M44.eqy``. A prep bit is read only together with its entry's valid bit, and an entry clears it when it takes a pass, so the reset value never reaches a valid entry. The proof works on ``ojv_agu_elem_setup`` alone (the earlier run over the whole element engine did not finish partitioning in 20 minutes). It cuts the entries' valid and prep registers open as for ``M42`` and compares their next values through ``dv/mutants/eqy/ojv_agu_elem_setup_view.v``, which hides the prep bit of an entry that will not be valid. It took 13 min on two jobs beside other runs, with 3 of its 7,454 partitions proved by ``abc pdr``, and ``run.sh`` reports the row equivalent.
+``M44`` (``agu``, the reset value of the setup entries' prep bits) survived ``unit:agu_elem`` and is proved equivalent by ``dv/mutants/eqy/M44.eqy``. A prep bit is read only together with its entry's valid bit, and an entry clears it when it takes a pass, so the reset value never reaches a valid entry. The proof works on ``ojv_agu_elem_setup`` alone (the earlier run over the whole element engine did not finish partitioning in 20 minutes). It cuts the entries' valid and prep registers open as for ``M42`` and compares their next values through ``dv/mutants/eqy/ojv_agu_elem_setup_view.v``, which hides the prep bit of an entry that will not be valid. It took 13 min on two jobs beside other runs, with 3 of its 7,454 partitions proved by ``abc pdr``, and ``run.sh`` reports the row equivalent. With one partition per net it has 179 partitions, and the same three go to ``abc pdr``.
 
 Cutting a register open is sound here only because every read of it is qualified by its valid bit, and eqy does not check that. The RTL shows it for both rows: ``done_ent_reg`` drives only ``st_done_ent``, and ``e_prep_reg`` is read only in ``e0_ready``, together with ``e_valid_reg[0]``, and in its own next value.
 

@@ -4,7 +4,12 @@ set -u
 cd "$(dirname "$0")/../.."
 
 export OUT=build/mutants
-export LIMIT=${MUTANT_TIMEOUT:-120}
+# The verdict comes from the testbench: a FAIL line, an assertion or its cycle
+# watchdog. The wall-clock limit only stops a run that hangs inside the
+# simulator, and a run it stops is never a kill. It is far above the longest
+# correct run (unit:st takes about 1 min at -O0 on one core), so a slow or
+# loaded machine does not trip it.
+export LIMIT=${MUTANT_TIMEOUT:-3600}
 jobs=${MUTANT_JOBS:-$(nproc)}
 table=dv/mutants/table.tsv
 units=dv/mutants/units.txt
@@ -13,7 +18,12 @@ units=dv/mutants/units.txt
 # the same as for the unmodified build. With one file per split (no output
 # groups) ccache compiles that C++ once and every row reuses it. The
 # precompiled header is left out because it differs from build to build, and
-# every file that includes it would miss the cache.
+# every file that includes it would miss the cache. The DFG optimizer is off as
+# well, because it declares its temporaries in the model class header that
+# every file includes, and a row that changed one of them recompiled the whole
+# testbench. Without DFG, Verilator reports four word-level loops of the RTL as
+# UNOPTFLAT, which is waived as in the coverage build (make elab finds no
+# combinational loop in the RTL).
 export OBJCACHE=
 if command -v ccache >/dev/null 2>&1; then
   OBJCACHE=ccache
@@ -26,6 +36,7 @@ fi
 build() {
   local dir=$1 kind=$2
   local flags=(--binary --timing --assert -j "${BUILD_JOBS:-1}" --output-groups 0
+    -fno-dfg -Wno-UNOPTFLAT
     --x-initial unique --x-assign unique -Mdir "$dir/obj"
     --MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 OBJCACHE=$OBJCACHE VK_PCH_I_FAST= VK_PCH_I_SLOW=")
   sed -e "s#^+incdir+rtl#+incdir+$dir/rtl#" -e "s#^rtl/#$dir/rtl/#" rtl/ojv_lsu.f >"$dir/rtl.f"
@@ -75,15 +86,20 @@ base_build() {
   mkdir -p "$dir"
   cp -r rtl "$dir/rtl"
   build "$dir" "$kind" || echo "build error" >"$dir/result"
+  touch "$dir/built"
 }
 
-# One job, either "base-<kind> <kind> <test>..." on the unmodified build or a table row
+# One job: "build <kind>", "base-<kind> <kind> <test>..." on the unmodified build, or a table row
 job() {
   local fields id dir kind test file line old new text
   shopt -u patsub_replacement 2>/dev/null
   IFS=$'\t' read -r -a fields <<<"$1"
   id=${fields[0]}
   dir=$OUT/$id
+  if [ "$id" = build ]; then
+    base_build "${fields[1]}"
+    return
+  fi
 
   if [[ $id == base-* ]]; then
     if [ ! -f "$dir/result" ]; then
@@ -130,7 +146,6 @@ job() {
     fi
   fi
 }
-export -f build run base_build job
 
 # Rows of the listed units, and one unmutated build per testbench they use
 mapfile -t rows < <({ [ -n "${MUTANT_UNITS:-}" ] && echo "$MUTANT_UNITS" | tr ' ' '\n' ||
@@ -160,7 +175,12 @@ for row in "${rows[@]}"; do
 done
 
 mkdir -p "$OUT"
+rm -f "$OUT"/base-*/built
 {
+  # The top-level build is as large as the unit builds together, so it starts first
+  for kind in top $(printf '%s\n' "${!base[@]}" | grep -vx top | sort); do
+    [ -n "${base[$kind]:-}" ] && echo "build	$kind"
+  done
   for kind in "${!base[@]}"; do
     echo "base-$kind	$kind$(tr -s '\t' <<<"${base[$kind]}" | sed 's/\t$//')"
   done
@@ -174,14 +194,44 @@ mkdir -p "$OUT"
   done
 } >"$OUT/jobs.tsv"
 
-# The unmodified builds fill the cache before the rows start, sharing the cores
-kinds=$(printf '%s\n' "${!base[@]}" | grep -c .)
-if [ "$kinds" -gt 0 ]; then
-  first=$(( kinds < jobs ? kinds : jobs ))
-  printf '%s\n' "${!base[@]}" |
-    BUILD_JOBS=$(( jobs / first )) xargs -P "$first" -I {} bash -c 'base_build "$1"' _ {}
-fi
-tr '\n' '\0' <"$OUT/jobs.tsv" | BUILD_JOBS=1 xargs -0 -r -P "$jobs" -n 1 bash -c 'job "$1"' _
+# Kind of testbench that a job needs built first, none for a build
+needs() {
+  local fields test
+  IFS=$'\t' read -r -a fields <<<"$1"
+  case ${fields[0]} in
+    build) ;;
+    base-*) echo "${fields[1]}" ;;
+    *)
+      test=${fields[7]}
+      if [[ $test == unit:* ]]; then echo "${test#unit:}"; else echo "${test%%:*}"; fi
+      ;;
+  esac
+}
+
+# Up to MUTANT_JOBS jobs at a time, each started in list order as soon as the
+# unmodified build of its testbench has filled the cache. The top-level
+# unmodified build gets half of the jobs for its compiler, because the
+# top-level rows wait for it; every other build compiles with one.
+mapfile -t queue <"$OUT/jobs.tsv"
+running=0
+while [ "${#queue[@]}" -gt 0 ] || [ "$running" -gt 0 ]; do
+  waiting=()
+  for entry in "${queue[@]}"; do
+    kind=$(needs "$entry")
+    if [ "$running" -lt "$jobs" ] && { [ -z "$kind" ] || [ -f "$OUT/base-$kind/built" ]; }; then
+      build_jobs=1
+      [ "$entry" = "build	top" ] && build_jobs=$(( jobs > 1 ? jobs / 2 : 1 ))
+      BUILD_JOBS=$build_jobs job "$entry" &
+      running=$((running + 1))
+    else
+      waiting+=("$entry")
+    fi
+  done
+  queue=("${waiting[@]}")
+  [ "$running" -eq 0 ] && break
+  wait -n
+  running=$((running - 1))
+done
 
 # Tests that fail without a mutant cannot kill one
 declare -A broken

@@ -27,6 +27,10 @@ gold-nomatch u_walk.out_kind_next
 gold-nomatch u_walk.lq_kind.d
 gold-nomatch u_walk.out_kind_reg.d
 
+# One partition per net, not per bit
+[collect *]
+join *
+
 [strategy sat]
 use sat
 depth 5

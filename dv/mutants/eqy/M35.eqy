@@ -8,6 +8,10 @@ prep -top ojv_wb_list
 read_verilog -Ibuild/mutants/M35/rtl build/mutants/M35/rtl/ojv_wb_list.v
 prep -top ojv_wb_list
 
+# One partition per net, not per bit
+[collect *]
+join *
+
 [strategy sat]
 use sat
 depth 5

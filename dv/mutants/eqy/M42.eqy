@@ -31,6 +31,10 @@ gold-nomatch u_wtrk.done_valid_next
 gold-nomatch u_wtrk.done_valid_reg.d
 gold-nomatch u_wtrk.st_done_valid.d
 
+# One partition per net, not per bit
+[collect *]
+join *
+
 # The wide entry writes defeat the sat strategy, which is stopped after 30 s
 # and the partition handed to abc pdr
 [strategy sat]

@@ -26,6 +26,10 @@ gold-nomatch valid_d
 gold-nomatch u_setup.e_valid_next
 gold-nomatch u_setup.e_valid_reg.d
 
+# One partition per net, not per bit
+[collect *]
+join *
+
 # The wide entry writes defeat the sat strategy, which is stopped after 30 s
 # and the partition handed to abc pdr
 [strategy sat]
