@@ -10,7 +10,8 @@ VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 
-UNIT_TESTS := agu agu_elem coal rtrk st secded
+# Longest build first, because the builds share the cores
+UNIT_TESTS := rtrk st agu agu_elem coal secded
 
 .PHONY: all ci lint elab test test-review test-unit test-top test-rtl test-macros mutants clean
 
