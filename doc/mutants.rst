@@ -47,7 +47,7 @@ A mutant changes one line, so nearly all of the C++ that Verilator writes for it
 
 Each unmodified build is a job of its own and fills the cache for its testbench. A row starts as soon as the unmodified build of its testbench has finished, so the unit rows run while the top-level build, which is as large as the unit builds together, is still compiling. That build starts first and compiles with half of the jobs. The rows with an equivalence proof start before the others because they take longest, and each row recompiles only the few files that its line touches. Without ccache the script says so and compiles everything.
 
-Each equivalence proof of a row joins all bits of a net into one partition (``join *`` in its ``[collect]`` section). Left to itself, eqy gives every bit of a wide net a partition of its own and runs Yosys once per partition, so nearly all of its time went to one-bit proofs of unchanged logic. Joining changes only how the matched nets are grouped. Every matched bit is still compared, and a partition still assumes equal values only on the matched nets that drive it from outside. A bit of a joined net that feeds another bit of the same net is computed inside the partition instead of being assumed equal, so a joined proof assumes less than the proof per bit, never more.
+Each equivalence proof of a row joins all bits of a net into one partition (``join *`` in its ``[collect]`` section). Left to itself, eqy gives every bit of a wide net a partition of its own and runs Yosys once per partition, so nearly all of its time went to one-bit proofs of unchanged logic. Joining changes only how the matched nets are grouped. Every matched bit is still compared, and a partition still assumes equal values only on the matched nets that drive it from outside. A bit of a joined net that feeds another bit of the same net is computed inside the partition instead of being assumed equal, so a joined proof assumes less than the proof per bit, never more. As a control, ``M35.eqy`` was run against a copy of ``ojv_wb_list.v`` that flips the lowest bit of every selected piece, and it failed on the four joined partitions of ``piece``.
 
 .. list-table::
    :header-rows: 1
@@ -399,11 +399,11 @@ Before those runs the top-level testbench did not build on this RTL. The bound c
 
 ``M46`` (the group end of a walk of up to four fields) keeps the walker on the first group of every pass whose fields fit in one group. The walker goes on sending beats and never takes the next pass, so the testbench's idle watchdog never fired, and the failures the run had found were lost in the simulator's output buffer when the wall-clock limit stopped it. The testbench now also ends a run when an offered pass has waited 50,000 cycles without being taken, and it flushes each failure line as it prints it. With both, ``run.sh`` reports ``M46`` killed by wrong pieces from the first pass on, and the new watchdog ended that run after about 6 s of wall time.
 
-``M42`` (``st``, the default of the write tracker's done pick) survived ``unit:st`` and is proved equivalent by ``dv/mutants/eqy/M42.eqy``. The default reaches ``done_ent_reg`` only in a cycle in which no store is done, and the only reader of ``st_done_ent``, the op table in ``ojv_ord``, uses it only while ``st_done_valid`` is high. The proof cuts the tracker's two done registers open with ``expose -evert-dff``, so both designs see the same register values, and compares their next values through ``dv/mutants/eqy/ojv_st_wtrk_view.v``, which hides the next entry number where the next done bit is low. Every other register and output of the tracker is compared as it is. The earlier eqy run stopped after 25 minutes because the sat strategy does not finish on the entry writes of the 32 tracker entries. Here sat is stopped after 30 s per partition and the rest goes to ``abc pdr``, which proves such a partition in about 5 s. It took 4 min 32 s on two jobs, with 2 of its 2,244 partitions proved by ``abc pdr``, and ``run.sh`` reports the row equivalent. With one partition per net (Running a row above) it has 137 partitions, and the same two go to ``abc pdr``. In a first version, which left the done bit matched, sat found the view and ``ended_next`` not equivalent, because eqy then cut the pick off from its valid bit, so the done bit is now unmatched as well.
+``M42`` (``st``, the default of the write tracker's done pick) survived ``unit:st`` and is proved equivalent by ``dv/mutants/eqy/M42.eqy``. The default reaches ``done_ent_reg`` only in a cycle in which no store is done, and the only reader of ``st_done_ent``, the op table in ``ojv_ord``, uses it only while ``st_done_valid`` is high. The proof cuts the tracker's two done registers open with ``expose -evert-dff``, so both designs see the same register values, and compares their next values through ``dv/mutants/eqy/ojv_st_wtrk_view.v``, which hides the next entry number where the next done bit is low. Every other register and output of the tracker is compared as it is. The earlier eqy run stopped after 25 minutes because the sat strategy does not finish on the entry writes of the 32 tracker entries. Here sat is stopped after 30 s per partition and the rest goes to ``abc pdr``, which proves such a partition in about 5 s. It took 4 min 32 s on two jobs, with 2 of its 2,244 partitions proved by ``abc pdr``, and ``run.sh`` reports the row equivalent. With one partition per net (Running a row above) it has 137 partitions, of which two (the next line and strobes of the tracker entries) go to ``abc pdr``, and it took 3 min 16 s in ``make mutants`` on two cores beside the other rows. In a first version, which left the done bit matched, sat found the view and ``ended_next`` not equivalent, because eqy then cut the pick off from its valid bit, so the done bit is now unmatched as well.
 
 ``M43`` (``wb``, the restore request counted as taken when it is valid or when the AGU is ready) survived ``gather_trap_vd_is_vs2 1``, where the AGU is idle when the request comes. ``pm_g5_restore_with_fill 1`` and ``gather_fault_with_fill 1`` also passed on a copy with the mutant, because the AGU was free again by the time the trap reached the head of the completion queue. The new top-level test ``restore_behind_busy_agu`` puts twelve LMUL-8 ``vle64`` behind a gather that traps, and holds the beats of the gather's lower lines 30 to 105 cycles, so the restore request comes while the AGU is still busy and must stay up. It passes on the unmodified RTL, and on ``M43`` the request drops after one cycle and the ``wb`` checker's assertion ``a_rs_req_stable`` fires.
 
-``M44`` (``agu``, the reset value of the setup entries' prep bits) survived ``unit:agu_elem`` and is proved equivalent by ``dv/mutants/eqy/M44.eqy``. A prep bit is read only together with its entry's valid bit, and an entry clears it when it takes a pass, so the reset value never reaches a valid entry. The proof works on ``ojv_agu_elem_setup`` alone (the earlier run over the whole element engine did not finish partitioning in 20 minutes). It cuts the entries' valid and prep registers open as for ``M42`` and compares their next values through ``dv/mutants/eqy/ojv_agu_elem_setup_view.v``, which hides the prep bit of an entry that will not be valid. It took 13 min on two jobs beside other runs, with 3 of its 7,454 partitions proved by ``abc pdr``, and ``run.sh`` reports the row equivalent. With one partition per net it has 179 partitions, and the same three go to ``abc pdr``.
+``M44`` (``agu``, the reset value of the setup entries' prep bits) survived ``unit:agu_elem`` and is proved equivalent by ``dv/mutants/eqy/M44.eqy``. A prep bit is read only together with its entry's valid bit, and an entry clears it when it takes a pass, so the reset value never reaches a valid entry. The proof works on ``ojv_agu_elem_setup`` alone (the earlier run over the whole element engine did not finish partitioning in 20 minutes). It cuts the entries' valid and prep registers open as for ``M42`` and compares their next values through ``dv/mutants/eqy/ojv_agu_elem_setup_view.v``, which hides the prep bit of an entry that will not be valid. It took 13 min on two jobs beside other runs, with 3 of its 7,454 partitions proved by ``abc pdr``, and ``run.sh`` reports the row equivalent. With one partition per net it has 179 partitions, of which three (the next index, mask and record of the entries) go to ``abc pdr``, and it took 4 min 38 s in ``make mutants`` on two cores beside the other rows.
 
 Cutting a register open is sound here only because every read of it is qualified by its valid bit, and eqy does not check that. The RTL shows it for both rows: ``done_ent_reg`` drives only ``st_done_ent``, and ``e_prep_reg`` is read only in ``e0_ready``, together with ``e_valid_reg[0]``, and in its own next value.
 
@@ -454,7 +454,4 @@ Run time
 
 ``M36`` and ``M37`` were drawn with ``draw.py --add 2`` after ``M28`` and ``M29`` had left the table, from the RTL with SECDED, both watchdogs and the register map, to bring the table back above 30 rows.
 
-The last ``make mutants`` of the 31 rows (31 passed, 0 failed, ``M36`` and ``M37`` killed) took about 33 minutes with three jobs on an 8-core machine that was running a synthesis run and top-level test runs beside it. An earlier run of the 31 rows before ``M28`` and ``M29`` left took 19 minutes. The ``M35`` equivalence proof takes about 3.5 minutes of either.
-
-
-One ``make mutants`` of the 26 rows above took 10 min 51 s of wall time with three jobs, on an 8-core machine whose load average stood between 12 and 18 from other builds. Each row is one build at ``-O0``, which took 30 to 65 s under that load, and one test run of 1 to 9 s. The four unmodified builds come on top. The equivalence proof of ``M12`` adds about 2 min 15 s to its row and runs beside the other rows. The added rows of ``regs`` will cost about three more builds.
+``make mutants`` of the 39 rows took 35 min 12 s of wall time on two cores (``taskset -c 0,1``, two jobs, an empty cache), with 63 min of user and 4.5 min of system CPU time, and gave 39 passed, 0 failed. The unmodified top-level build took 525 s at ``-O0`` on one compile job while the other core built the unit testbenches and ran their tests. A top-level row then took 50 to 70 s (``slang``, Verilator, the few changed files, the link and the test run). The equivalence proofs took 44 s (``M12``), 66 s (``M35``), 196 s (``M42``) and 278 s (``M44``) beside the other rows. At ``-O0`` the correct runs of ``top:random 1`` and ``top:random_gather 1`` took 94 s and 79 s, and ``unit:rtrk`` and ``unit:st`` 69 s and 47 s, on those two shared cores. In the last whole clean-clone ``.ci/run`` on two cores before these changes, of the previous release, the step took 64 of its 98 minutes.

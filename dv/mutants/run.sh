@@ -7,8 +7,8 @@ export OUT=build/mutants
 # The verdict comes from the testbench: a FAIL line, an assertion or its cycle
 # watchdog. The wall-clock limit only stops a run that hangs inside the
 # simulator, and a run it stops is never a kill. It is far above the longest
-# correct run (unit:st takes about 1 min at -O0 on one core), so a slow or
-# loaded machine does not trip it.
+# correct run (top:random 1 takes about 1.5 min at -O0 on two busy cores), so a
+# slow or loaded machine does not trip it.
 export LIMIT=${MUTANT_TIMEOUT:-3600}
 jobs=${MUTANT_JOBS:-$(nproc)}
 table=dv/mutants/table.tsv
