@@ -195,12 +195,12 @@ Later changes
      - ``m_cpl_valid`` is driven by the output register alone, so the kill filter of L5 no longer reaches the port in the kill cycle. That path, ``s_kill_tag`` through one lookup to ``m_cpl_valid``, kept only the 40% of the period left between the two port delays. A completion in the register when its tag, or an older one, is killed is presented and discarded by the core, the same window the core already has for the VRF write of a removed load. A pick killed in its own cycle is kept out of the register by ``kill_now``. Case: a completion granted in cycle N for tag 7 while the core kills tag 5 (older) in N; ``kill_now`` has tag 7, so nothing is presented in N + 1, when the core may already have dispatched tag 7 again. Case: tag 7 presented in N while tag 5 is killed in N; the core drops it, and the message model with completions allowed in the kill window still finds every op completed at most once and committed only when not killed.
      - none (interface change)
      - adopted; the core and the port checker ``ojv_lsu_chk`` accept a completion in the kill cycle and reject one after it
-     - ``kill_meets_completion``, ``random_kills``, ``perf_kill_64_reads``, ``perf_kill_64_reads_gather``; the port-to-port check of ``make synth``, which has not yet run on a netlist of this release (the Yosys search of the elaborated RTL in the Synthesis chapter finds no path from an input port to an output port other than the reset gating); the ``once`` proof of ``make formal``, which failed at cycle 6 on the filter this row replaced (a kill of a tag reused in its commit cycle suppressed an older op's completion for good, doc/formal.rst) and passes since
+     - ``kill_meets_completion``, ``random_kills``, ``perf_kill_64_reads``, ``perf_kill_64_reads_gather``; the port-to-port check of ``make synth``, which finds no path on the full netlist of this release; the ``once`` proof of ``make formal``, which failed at cycle 6 on the filter this row replaced (a kill of a tag reused in its commit cycle suppressed an older op's completion for good, doc/formal.rst) and passes since
    * - L7
      - The TLB request no longer takes a credit back in the cycle of its reply, because that made ``s_tlb_valid`` reach ``m_tlb_valid`` in the same cycle. This reverses the fix of R9. Case: a TLB that answers in 2 cycles (the target runs) has at most three requests out, so four credits still allow one request per cycle. Case: a TLB that answers in 4 cycles gets at most four requests per five cycles.
      - target missed (minor), only with a TLB slower than 3 cycles
      - adopted; the targets assume a 2-cycle TLB
-     - ``perf_gather_random``, ``perf_gather_random_tlb4`` (reported beside it, no target); the port-to-port check of ``make synth``, not yet run on a netlist of this release, as for L6
+     - ``perf_gather_random``, ``perf_gather_random_tlb4`` (reported beside it, no target); the port-to-port check of ``make synth``, as for L6
    * - L8
      - A pass taken by the element engine gets the lowest read ID that no setup entry, read in flight, stride preparation or walker pass holds, instead of the next value of a 3-bit counter. Failing case, found by ``random_scatter`` with seeds 527, 567 and 682: the perform pass of a committed list store waits in a setup entry while the walker spends thousands of cycles (about 3,700 in seed 527) on an ordered scatter whose writes go out one at a time. Younger stores are taken for their check passes and killed behind it, and the eighth take after it gets its ID again. The newer pass's mask and index landings and its stride preparation then write the waiting entry too, so the waiting store walks with another op's indices, mask or stride and writes its data to wrong bytes of the frames its own check found. Seed 527 took ID 4 again in cycle 28405, its index landing overwrote the waiting scatter's index register in cycle 28409, and the first wrong AW left in cycle 31216. In seed 567 the preparation overwrote a waiting strided store's triple stride, so every fourth element went astray. Cases worked through: the read of an entry killed before it lands (its ID stays held until the landing has passed), a walker read in flight when the walker loads its next pass, the preparation of an entry killed in the cycle after its take, and the fill generator's ID, which can only hold back the last beat of a pass with the same ID, never release it early.
      - data corruption

@@ -153,15 +153,20 @@ Cells leave out fill and tap cells. These runs shared the 8-core machine with up
 
 ## CI time
 
-A clean-clone `.ci/run` of this release's RTL (the commit before the `reset_in_flight` test change; later commits change that test and documents only) was started on the 8-core machine, as root with an empty HOME, beside four layout runs and the other work of the release (load average near 20). Lint, elab, the review check, the six unit testbenches and the 192 top-level runs passed in its first 41 minutes, the top-level runs taking 558 s after a 384 s build. Then the synthesis build (1 passed), the co-simulation (3 passed), all ten proofs (PASS, 125 to 364 s each, `progress` with buffer errors in 132 s) and coverage (100.0% of line and 99.7% of branch points, 34 of 34 cover points) passed, about 54 minutes after the start. The mutant step was still running when this release was cut, so this release has no figure for a whole run. The last whole run, of the previous release, took 51 minutes on 8 cores (3,071 s, 178 minutes of user and 16 of system CPU time) with a layout beside it, and 98 minutes under `taskset -c 0,1` with other runs on the remaining cores.
+| Clean-clone `.ci/run`, as root with an empty HOME | Wall time | CPU time (user / system) | Commit |
+| --- | --- | --- | --- |
+| 8 cores, the machine's other jobs (layout runs, the netlist build) held at idle scheduling priority | 23 min 38 s | 7,355 s / 330 s | e6d0121 |
+| `taskset -c 0,1`, other jobs on the remaining six cores | 73 min 34 s | 8,009 s / 341 s | e702d9b |
+
+Both runs passed every step, with 39 of 39 mutant rows killed, proved equivalent or waived. The 8-core run is of the RTL and tests of this release; later commits change documents only. The 2-core run is of the commit of the mutant-step changes, before the merge of the st checker's generation checks, the two setup-ID proofs, the three `writes_32_in_flight` runs and the watchdog change of the testbench. In that run the unit testbenches took 406 s, the top-level build and its 193 runs 1,159 s, the synthesis-build run 321 s, co-simulation 36 s, the ten proofs 416 s, coverage 35 s and the mutant step 1,984 s. Against the previous release the mutant step builds without Verilator's DFG optimizer, so a row recompiles only the few C++ files that its line touches, starts each row as soon as the unmodified build of its testbench is done, and runs its four eqy proofs with one partition per net (doc/mutants.rst). The unit testbenches of st and agu_elem call their drivers once, so their C++ is smaller, and the longest unit builds start first.
 
 ## Known issues
 
 - Layout sign-off is not done. Of the runs of the split only `regs` and `cpl_arb` have finished (both pass); `disp`, `ord`, `wb` and `rtrk` were still running when this release was cut, and `xlat`, `st` and the six AGU parts have not been started. `ojv_agu` whole (87,236 cells at VLEN 128) and the wiring of `ojv_lsu` between the laid-out units are in no run. A unit run gives a path that crosses the unit from an input to an output both 30% port delays; `ojv_ord`, `ojv_xlat`, `ojv_disp`, `ojv_cpl_arb` and `ojv_agu_contig` still have such paths (kill and ready feed-throughs), which are timing risks for their runs.
 - `make synth` has not finished on the RTL of this release: one run stopped at its 90-minute limit in the ABC mapping on the loaded machine and a second was stopped to free memory (the release before had one run killed by the out-of-memory killer and one stopped). So the synthesis figures above come from the previous release's RTL, and the port-to-port check of `make synth` has not run on the full netlist. The Yosys search of the elaborated RTL finds no path from an input to an output other than the reset gating (doc/synthesis.rst).
 - `make netlist` (one top-level test on the synthesized netlist and the exit from reset from X in Icarus) has been run only on a small test netlist and on the RTL, not on the full-size netlist of `make synth`, so its run times are not known.
-- The formal proofs are bounded (depths 12 to 28, doc/formal.rst); none is unbounded, because abc pdr did not converge on them. `progress` runs with buffer errors at depth 26, and its failure at cycle 22 was a hang of a load whose last line a double-bit error left with no byte to write, fixed in `ojv_wb_place`. `kill` runs without buffer errors, because with them it does not reach depth 14 within its limit. The simulation twin of `progress` cannot fire on a load that never offers its completion. `dbe` covers contiguous lines only.
-- Ordered indexed loads issue one read at a time and ordered indexed stores one write at a time: `vloxei64` with random indices runs at 0.016 elements per cycle and `vsoxei64` at 0.045 (`make test`). No target covers them.
+- The formal proofs of the read side, completion and the store side are bounded (depths 12 to 28, doc/formal.rst), because abc pdr did not converge on them. Only the two setup-ID proofs of the AGU element engine are unbounded. `progress` runs with buffer errors at depth 26, and its failure at cycle 22 was a hang of a load whose last line a double-bit error left with no byte to write, fixed in `ojv_wb_place`. `kill` runs without buffer errors, because with them it does not reach depth 14 within its limit. The simulation twin of `progress` cannot fire on a load that never offers its completion. `dbe` covers contiguous lines only.
+- Ordered indexed loads issue one read at a time and ordered indexed stores one write at a time: `vloxei64` with random indices runs at 0.016 elements per cycle and `vsoxei64` at 0.045 (`make test`). No target covers them. Under the random tests' latencies an ordered `vloxei8` of 512 elements takes about 38,000 cycles, longer than the testbench's 20,000-cycle watchdog, which therefore allows one round trip per element of a held ordered op.
 - A dense strided or segment line that holds more than eight pieces is read once per eight pieces: `vlseg2e32`, `vlseg4e16` and `vlseg8e8` at LMUL 1 read each line 2, 4 and 8 times (`make test`). A strided pass that starts at vstart > 0 spends 10 cycles on vstart x stride. No target covers these cases.
 - Segment stores write such a line once per eight pieces in the same way: `vsseg2e32`, `vsseg4e16` and `vsseg8e8` at LMUL 1 write each line 2, 4 and 8 times and run at 2.071, 1.467 and 0.756 elements per cycle (`make test`). No target covers them.
 - A TLB credit comes back in the cycle after its reply, so that `s_tlb_valid` has no path to `m_tlb_valid` (review row L7). With a TLB that answers in 4 cycles the random gather runs at 0.836 elements per cycle, below the 0.85 that the target asks with the 2-cycle TLB it assumes (0.977 there).
@@ -169,7 +174,7 @@ A clean-clone `.ci/run` of this release's RTL (the commit before the `reset_in_f
 - Coverage counts Verilator's line and branch points; continuous assignments without `?:` (most of the decode in `ojv_disp`) carry no point, and expression and toggle coverage are not collected.
 - The co-simulation runs QEMU in place of Spike, on three fault-free programs with vstart 0; traps, kills and vstart > 0 are not co-simulated (doc/cosim.rst).
 - A write to `CE_*` or to `IRQ_STATUS` [1] in the cycle of a new event keeps that cycle's count (the event wins), and a dropped cause-7 error sets only `IRQ_STATUS` [1], not [2].
-- Environment faults. A compliant environment answers every AR with one R beat and every AW with one B response within the watchdog limits, and none of the cases below happens then. A B response that never comes leaves its write-tracker entry allocated until reset, and a later write that shares a strobed byte of that line never goes out (logged as cause 3, write timeout). A read beat that never comes leaves its ID allocated in the same way (the load traps with an access fault), and an ordered gather behind it waits. After a write timeout its store leaves the op table before the late B, so a younger load held by that store may read the line as it was before the write (doc/interface.rst, Ordering).
-- Checker gaps. `a_aw_store_live` in the st checker follows op-table entries, not their generations, so a stale item of a killed store taken after its entry is reused would pass it; no such fault is known. Nothing ties a store's items to its own operands: the new AGU assertions `a_setup_id_distinct` and `a_setup_landing_owned` cover the setup IDs of review row L8, and they are not proved (a harness of `ojv_agu_elem_setup` alone would need a depth of about 20; doc/formal.rst). The fill generator's ID in the address pipe is not kept clear of IDs still in flight; by reasoning this can only hold back the last beat of a pass, which no test shows.
+- Environment faults. A compliant environment answers every AR with one R beat and every AW with one B response within the watchdog limits, and every TLB request with one reply, and none of the cases below happens then. A B response that never comes leaves its write-tracker entry allocated until reset, and a later write that shares a strobed byte of that line never goes out (logged as cause 3, write timeout, with the line and AWID, and `IRQ_STATUS` [0] set). A read beat that never comes leaves its ID allocated in the same way (the load traps with an access fault, and no log entry is written), and an ordered gather behind it waits. With `RD_WDOG` or `WR_WDOG` at 0 such a response is waited for without limit and nothing is logged. A TLB reply that never comes is not detected, because the port has no watchdog and a reply carries no tag. After a write timeout its store leaves the op table before the late B, so a younger load held by that store may read the line as it was before the write (doc/interface.rst, Ordering). No test drives a lost TLB reply or a watchdog limit of 0.
+- Checker gaps. The st checker follows every op-table entry by its generation (doc/formal.rst, Store properties): an AW must carry a line item of its entry's current store, taken after that store completed and while `ord` holds it committed and performing, and every capture write, slot read and image read must belong to that store. An item left over from an earlier store of the entry and taken while the entry's current store is itself performing would still pass, because a store item carries its entry and not its generation. The check pass of a killed list store in the AGU or `xlat` is not followed, nor is any address. `make formal` proves the setup IDs of review row L8 (`a_setup_id_distinct`, `a_setup_landing_owned`) without a bound on `ojv_agu_elem_setup` alone, with the walker assumed; the data of the operands and everything after the walker are not proved. The fill generator's ID in the address pipe is not kept clear of IDs still in flight; by reasoning this can only hold back the last beat of a pass, which no test shows.
 - The equivalence proofs of mutant rows `M42` and `M44` compare the mutated register's next value only where its valid bit is set. That every read of those registers is gated by that bit is argued in doc/mutants.rst, not proved.
-- CI time: the last whole clean-clone `.ci/run` (previous release) took 51 minutes on 8 cores and 98 minutes under `taskset -c 0,1`, against the half hour that the requirements aim at and the 90-minute aim on 2 cores; the 2-core run is within 22 minutes of the 120-minute limit of CI. The mutant step, a full Verilator build of the testbench per row and the eqy reruns of four rows, took 64 of the 98 minutes. No cut of it has landed yet, and this release's RTL has not been timed in a whole run (CI time above).
+- CI time. The 8-core run took 23 min 38 s and the 2-core run 73 min 34 s (CI time above). The 2-core figure is of a commit before the last test and checker merges, which add two proofs of about 30 s of CPU each, three short runs and the st checker's generation checks in every run, so the release itself has not been timed on two cores. Wall-clock limits remain on single runs (120 s per unit testbench run, 300 s per top-level run, 500 s per proof) and can fail a correct run on a starved machine: on the shared machine at `nice 10` the st unit run once took 130 s of wall time for 13 s of CPU.
