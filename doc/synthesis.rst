@@ -219,10 +219,10 @@ Netlist simulation
 
 ``make netlist`` runs the netlist of the last ``make synth`` (``build/synth/flow/results/asap7/ojv_lsu/base/1_2_yosys.v``) in two simulators, with the ASAP7 cell models of the flow (the ``*RVT*.v`` files and ``empty.v`` in ``platforms/asap7/verilog/stdcell`` of ``FLOW_HOME``) and the register-file models ``syn/fakeregfile_64x64.v`` and ``syn/fakeregfile_128x64.v``. It fails when the netlist or the cell models are missing. It is not part of ``make ci``.
 
-* ``make netlist-test`` builds the top-level testbench on the netlist with Verilator (``dv/run_tests.sh --netlist``) and runs the tests of ``dv/tests/list_netlist.txt``, which holds ``store_load`` with seed 1 (96 unit-stride stores and loads, 3 s on the RTL). Only the port checker ``ojv_lsu_chk`` is bound. The unit checkers need the units' own signals, which a flat netlist no longer has. The build defines ``OJV_SYNTH_MACROS`` like the macro build, so the error-injection tests, which reach into the behavioural RAMs, cannot run on it. The C++ is compiled without optimisation, and each test may run for an hour.
-* ``make netlist-reset`` compiles ``dv/tb/ojv_tb_gate_reset.sv`` with the netlist in Icarus Verilog. Every flop of the netlist starts at X and nothing has an initial value. The testbench holds every input at a known value, keeps ``rst_n`` low for four cycles and then releases it. In each of the 64 cycles from the first cycle after reset it samples the 15 control outputs just before the clock edge and fails on any X or Z: ``s_disp_ready``, ``s_fence_ready``, ``m_cpl_valid``, ``m_vrfa_valid``, ``m_vrfb_valid``, ``m_vrfw_valid``, ``m_tlb_valid``, ``m_axi_arvalid``, ``m_axi_rready``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready``, ``s_apb_pready``, ``s_apb_pslverr`` and ``irq``.
+* ``make netlist-test`` builds the top-level testbench on the netlist with Verilator (``dv/run_tests.sh --netlist``) and runs the tests of ``dv/tests/list_netlist.txt``, which holds ``store_load`` with seed 1 (96 unit-stride stores and loads, 3 s on the RTL). The flat netlist keeps the port names of ``ojv_lsu`` and hardly any internal name, so the build defines ``OJV_NETLIST`` and binds only the port assertions of ``ojv_lsu_chk``: the register contract of vector issue and the completion checks (a completion only for a held tag, and only once). Its assertions on the kill broadcast, the hand-off from ``ojv_disp`` and the completion offers of ``ojv_ord`` and ``ojv_wb`` are left out, and so are the unit checkers. The build also defines ``OJV_SYNTH_MACROS`` like the macro build, so the error-injection tests, which reach into the behavioural RAMs, cannot run on it. The C++ is compiled without optimisation, and each test may run for an hour.
+* ``make netlist-reset`` compiles ``dv/tb/ojv_tb_gate_reset.sv`` with the netlist in Icarus Verilog. Every flop of the netlist starts at X and nothing has an initial value. The testbench holds every input at a known value, keeps ``rst_n`` low for four cycles and then releases it. In each of the 64 cycles from the first cycle after reset it samples the 16 control outputs just before the clock edge and fails on any X or Z: ``s_disp_ready``, ``s_fence_ready``, ``m_cpl_valid``, ``m_cpl_vl_valid``, ``m_vrfa_valid``, ``m_vrfb_valid``, ``m_vrfw_valid``, ``m_tlb_valid``, ``m_axi_arvalid``, ``m_axi_rready``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready``, ``s_apb_pready``, ``s_apb_pslverr`` and ``irq``.
 
-Both steps print their build and run times.
+Both steps print their build and run times. The Icarus build, the Icarus run and the whole Verilator step (build and test) each fail after ``NETLIST_TIMEOUT`` (14,400 s).
 
 The cell models were tried in both simulators on a small netlist of a ``DFFHQNx1_ASAP7_75t_R`` and an inverter. The flip-flops are built from UDP tables with ``$setuphold`` delayed nets. Verilator 5.052 accepts the tables and the delayed nets, and over 200 random cycles the flop matched a behavioural flop. It ignores the specify blocks (warning ``SPECIFYIGN``, waived in the netlist build) and needs ``--timescale 1ns/1ps``, because the cell files set a timescale and the netlist and testbench do not. The flow's ``dff.v``, written as a Verilator workaround for the UDPs, is therefore not needed and is not read, since it defines the same modules as the sequential file. Icarus Verilog 13 compiles all five files with messages that ``ifnone`` with an edge-sensitive path is not supported and builds the delayed nets, and the same 200 cycles matched. The whole testbench also passed a lint run in the netlist build's configuration, with the RTL in place of the netlist, and ``ojv_tb_gate_reset.sv`` passed on the RTL in Icarus (22 s).
 

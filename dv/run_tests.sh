@@ -31,12 +31,13 @@ elif [ "${1:-}" = --netlist ]; then
   default_list=dv/tests/list_netlist.txt
   cells=${CELL_DIR:?CELL_DIR must name the ASAP7 cell models}
   coverage=()
-  design=(+incdir+rtl +define+OJV_SYNTH_MACROS "${NETLIST:?NETLIST must name a netlist}"
+  design=(+incdir+rtl +define+OJV_SYNTH_MACROS +define+OJV_NETLIST "${NETLIST:?NETLIST must name a netlist}"
     "$cells"/*RVT*.v "$cells"/empty.v syn/fakeregfile_64x64.v syn/fakeregfile_128x64.v)
 
-  # Only the port checker binds to a flat netlist; the unit checkers need the
-  # units' own signals. The cell models carry specify blocks, which Verilator
-  # ignores, and a timescale, which the netlist and the testbench lack.
+  # Only the port assertions of ojv_lsu_chk bind to a flat netlist, because
+  # the other checkers need the units' own signals. The cell models carry
+  # specify blocks, which Verilator ignores, and a timescale, which the
+  # netlist and the testbench lack.
   checkers=(dv/chk/ojv_lsu_chk.sv)
   waivers=(-Wno-SPECIFYIGN --timescale 1ns/1ps)
 

@@ -47,6 +47,7 @@ NETLIST := $(SYNTH_DIR)/flow/results/asap7/ojv_lsu/base/1_2_yosys.v
 CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 CELL_MODELS = $(wildcard $(CELL_DIR)/*RVT*.v) $(CELL_DIR)/empty.v
 NETLIST_DIR := $(BUILD)/netlist
+NETLIST_TIMEOUT ?= 14400
 IVERILOG ?= iverilog
 VVP ?= vvp
 
@@ -63,19 +64,19 @@ netlist-input:
 
 netlist-test: netlist-input
 	NETLIST=$(NETLIST) CELL_DIR=$(CELL_DIR) JOBS=2 TEST_TIMEOUT=3600 \
-	  bash dv/run_tests.sh --netlist
+	  timeout $(NETLIST_TIMEOUT) bash dv/run_tests.sh --netlist
 
 # Every flop starts at X in Icarus, so a control output that still depends on
 # a flop without reset shows up as X after reset.
 netlist-reset: netlist-input
 	mkdir -p $(NETLIST_DIR)/reset
 	@start=$$(date +%s); \
-	$(IVERILOG) -g2012 -s ojv_tb_gate_reset -I rtl -o $(NETLIST_DIR)/reset/tb.vvp \
+	timeout $(NETLIST_TIMEOUT) $(IVERILOG) -g2012 -s ojv_tb_gate_reset -I rtl -o $(NETLIST_DIR)/reset/tb.vvp \
 	  $(NETLIST) $(CELL_MODELS) $(MACRO_MODELS) dv/tb/ojv_tb_gate_reset.sv \
 	  > $(NETLIST_DIR)/reset/compile.log 2>&1 || \
 	  { tail -n 20 $(NETLIST_DIR)/reset/compile.log; echo "netlist: Icarus build failed" >&2; exit 1; }; \
 	built=$$(date +%s); \
-	timeout 3600 $(VVP) -n $(NETLIST_DIR)/reset/tb.vvp > $(NETLIST_DIR)/reset/run.log 2>&1; \
+	timeout $(NETLIST_TIMEOUT) $(VVP) -n $(NETLIST_DIR)/reset/tb.vvp > $(NETLIST_DIR)/reset/run.log 2>&1; \
 	status=$$?; \
 	done=$$(date +%s); \
 	tail -n 22 $(NETLIST_DIR)/reset/run.log; \

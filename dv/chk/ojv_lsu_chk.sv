@@ -314,6 +314,7 @@ module ojv_lsu_chk (
   a_cpl_once :
   assert property (@(posedge clk) disable iff (!rst_n) m_cpl_valid |-> !cpl_seen[m_cpl_tag]);
 
+`ifndef OJV_NETLIST
   // disp broadcasts the killed tags one cycle after the kill
   a_kill_set :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -345,8 +346,55 @@ module ojv_lsu_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       grant && cpl_held[grant_tag] && !cpl_killed[grant_tag] ##1 !cpl_killed[$past(grant_tag)] |->
       m_cpl_valid && m_cpl_tag == $past(grant_tag));
+`endif
 
 endmodule
+
+`ifdef OJV_NETLIST
+// A synthesized netlist keeps only the port names of ojv_lsu, so the internal
+// inputs are tied off and the assertions on them are left out
+bind ojv_lsu ojv_lsu_chk u_ojv_lsu_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_disp_valid  (s_disp_valid),
+    .s_disp_ready  (s_disp_ready),
+    .s_disp_tag    (s_disp_tag),
+    .s_disp_store  (s_disp_store),
+    .s_disp_mop    (s_disp_mop),
+    .s_disp_umop   (s_disp_umop),
+    .s_disp_nf     (s_disp_nf),
+    .s_disp_width  (s_disp_width),
+    .s_disp_vm     (s_disp_vm),
+    .s_disp_vtype  (s_disp_vtype),
+    .s_disp_vill   (s_disp_vill),
+    .s_disp_vl     (s_disp_vl),
+    .s_disp_vstart (s_disp_vstart),
+    .s_disp_vd     (s_disp_vd),
+    .s_disp_vs2    (s_disp_vs2),
+    .s_disp_vmask  (s_disp_vmask),
+    .s_disp_vdold  (s_disp_vdold),
+    .s_commit_valid(s_commit_valid),
+    .s_commit_tag  (s_commit_tag),
+    .s_kill_valid  (s_kill_valid),
+    .s_kill_tag    (s_kill_tag),
+    .m_cpl_valid   (m_cpl_valid),
+    .m_cpl_tag     (m_cpl_tag),
+    .kill_valid    (1'b0),
+    .kill_mask     ('0),
+    .op_valid      (1'b0),
+    .op_ready      (1'b0),
+    .op_rec        ('0),
+    .dcpl_valid    (1'b0),
+    .dcpl_ready    (1'b0),
+    .dcpl_tag      ('0),
+    .ocpl_valid    (1'b0),
+    .ocpl_ready    (1'b0),
+    .ocpl_tag      ('0),
+    .wcpl_valid    (1'b0),
+    .wcpl_ready    (1'b0),
+    .wcpl_tag      ('0)
+);
+`else
 
 bind ojv_lsu ojv_lsu_chk u_ojv_lsu_chk (
     .clk           (clk),
@@ -389,3 +437,4 @@ bind ojv_lsu ojv_lsu_chk u_ojv_lsu_chk (
     .wcpl_ready    (wcpl_ready),
     .wcpl_tag      (wcpl_tag)
 );
+`endif

@@ -9,7 +9,7 @@ module ojv_tb_gate_reset;
   localparam int VLEN = 512;
   localparam int PA_W = 48;
   localparam int AXI_ID_W = 6;
-  localparam int NUM_CONTROLS = 15;
+  localparam int NUM_CONTROLS = 16;
 
   reg clk = 1'b0;
   reg rst_n;
@@ -202,6 +202,7 @@ module ojv_tb_gate_reset;
     s_disp_ready,
     s_fence_ready,
     m_cpl_valid,
+    m_cpl_vl_valid,
     m_vrfa_valid,
     m_vrfb_valid,
     m_vrfw_valid,
@@ -218,9 +219,10 @@ module ojv_tb_gate_reset;
 
   function automatic string control_name(int index);
     case (index)
-      14: return "s_disp_ready";
-      13: return "s_fence_ready";
-      12: return "m_cpl_valid";
+      15: return "s_disp_ready";
+      14: return "s_fence_ready";
+      13: return "m_cpl_valid";
+      12: return "m_cpl_vl_valid";
       11: return "m_vrfa_valid";
       10: return "m_vrfb_valid";
       9: return "m_vrfw_valid";
