@@ -1,7 +1,7 @@
 Synthesis
 =========
 
-We synthesize the full-size ``ojv_lsu`` (VLEN 512, 64 read IDs, 32 store slots) flat with the stock OpenROAD flow on ASAP7 and time the netlist at the slow corner against the 425 MHz clock (2350 ps). ``make synth`` runs it. It is not part of ``make ci``, because it needs the flow (``FLOW_HOME`` must name the ``flow`` folder of OpenROAD-flow-scripts) and takes about a quarter of an hour.
+We synthesize the full-size ``ojv_lsu`` (VLEN 512, 64 read IDs, 32 store slots) flat with the stock OpenROAD flow on ASAP7 and time the netlist at the slow corner against the 425 MHz clock (2350 ps). ``make synth`` runs it. It is not part of ``make ci``, because it needs the flow (``FLOW_HOME`` must name the ``flow`` folder of OpenROAD-flow-scripts) and a full-size run takes 35 to 100 minutes, depending on the load of the machine.
 
 Build
 -----
@@ -130,9 +130,7 @@ The synthesized netlist has no placement and therefore no wire load, and its res
 Results
 -------
 
-``make synth`` has not finished on the RTL of this release, which removed the two paths from an input to an output, split five modules and changed the identification register. One run was stopped by the kernel when the machine ran out of memory, and a second was stopped unfinished to free the machine, so the figures below all come from earlier RTL, and the port-to-port check has run only on a small test netlist, where it found the one path it was given.
-
-``make synth`` was run seven times. The first three ran on the RTL before the element engine landed: first as the flow was set up, then after each of two changes to the kill filter of the completion output. The fourth ran on the RTL with the element engine, the coalescer and the list fills, before the list-store logic of ``ojv_ord``, ``ojv_xlat`` and the page list landed. The fifth ran on the RTL with the list-store logic, and a sixth run of that same RTL gave the same figures. The seventh ran on the RTL of this release with SECDED on the three arrays, both watchdogs and the complete register map, before one last change that adds a compare with zero to the index read-ahead limit of ``ojv_agu_elem_walk``. The first three took 14 to 19 minutes, the fourth to sixth about 35 minutes each and the seventh about 50 minutes on a loaded machine, most of it in ABC.
+``make synth`` was run eight times. The first three ran on the RTL before the element engine landed: first as the flow was set up, then after each of two changes to the kill filter of the completion output. The fourth ran on the RTL with the element engine, the coalescer and the list fills, before the list-store logic of ``ojv_ord``, ``ojv_xlat`` and the page list landed. The fifth ran on the RTL with the list-store logic, and a sixth run of that same RTL gave the same figures. The seventh ran on the RTL of the previous release with SECDED on the three arrays, both watchdogs and the complete register map, before one last change that adds a compare with zero to the index read-ahead limit of ``ojv_agu_elem_walk``. The eighth ran on the RTL of this release (commit 4f2c47e), which removed the two paths from an input to an output, split five modules and changed the identification register. Earlier runs of this RTL did not finish, because they were stopped by the kernel for lack of memory or to free the machine. The first three took 14 to 19 minutes, the fourth to sixth about 35 minutes each and the seventh about 50 minutes on a loaded machine, most of it in ABC. The eighth took 98 minutes on a machine with a load average above 20 (88 minutes in the Yosys step, most of it in ABC, and 9 minutes for the report), and Yosys peaked at 4.9 GB.
 
 .. list-table::
    :header-rows: 1
@@ -143,7 +141,8 @@ Results
      - After the offer filter
      - With the element engine
      - With list stores
-     - This release
+     - Previous release
+     - This release (4f2c47e)
    * - Cells, macros included
      - 223,336
      - 226,282
@@ -151,12 +150,14 @@ Results
      - 472,486
      - 478,157
      - 515,172
+     - 513,439
    * - Macros (``fakeregfile_64x64``)
      - 26
      - 26
      - 26
      - 29
      - 29 and 8 ``fakeregfile_128x64``
+     - 33 and 8 ``fakeregfile_128x64``
      - 33 and 8 ``fakeregfile_128x64``
    * - Area of cells and macros
      - 35,551 µm²
@@ -165,6 +166,7 @@ Results
      - 65,304 µm²
      - 68,473 µm²
      - 74,851 µm²
+     - 74,675 µm²
    * - WNS at WC
      - -197.9 ps
      - -105.9 ps
@@ -172,10 +174,12 @@ Results
      - 0 (worst slack +36.8 ps)
      - 0 (worst slack +116.4 ps)
      - 0 (worst slack +74.7 ps)
+     - 0 (worst slack +98.1 ps)
    * - TNS at WC
      - -197.9 ps
      - -4,783.9 ps
      - -1.3 ps
+     - 0
      - 0
      - 0
      - 0
@@ -186,6 +190,7 @@ Results
      - 0
      - 0
      - 0
+     - 0
    * - Worst slack of paths from ``rst_n`` at WC
      - +262.3 ps
      - +147.3 ps
@@ -193,6 +198,7 @@ Results
      - +13.5 ps
      - +228.1 ps
      - +154.0 ps
+     - +34.3 ps
    * - Worst register-to-register slack at WC
      - +647.3 ps
      - +515.5 ps
@@ -200,6 +206,7 @@ Results
      - +36.8 ps
      - +152.5 ps
      - +110.6 ps
+     - +98.1 ps
    * - Max slew / max capacitance violations
      - 88 / 3
      - 91 / 3
@@ -207,12 +214,13 @@ Results
      - 112 / 3
      - 225 / 5
      - 156 / 4
+     - 266 / 5
 
 In the first run the one failing path ran from the kill port to the completion port within the same cycle. ``ojv_disp`` selected the killed tag's sequence number (64 to 1), formed 64 sequence distances into a kill mask, and ``ojv_cpl_arb`` selected the output tag's bit of that mask (64 to 1) to gate ``m_cpl_valid``. The interface then required that no completion is seen in the cycle of its kill, so the gate stayed combinational until the interface changed (review row L6).
 
 The first change registers, for the completion picked into the output register, the set of held tags at or before it in dispatch order, so the output gate is one lookup of that set by ``s_kill_tag``. That moved the failure to the set itself, because the pick still depended on the kill of the same cycle through the offer filter. The second change filters offers by the registered kill only; an offer granted in the cycle of its kill reaches the output register and is suppressed there one cycle later (review row L5). After it, the kill port reaches only the output gate and the registered kill mask. The path from ``s_kill_tag`` to ``m_cpl_valid`` (a 64-to-1 select and one gate, in the 940 ps that the SDC leaves for a path from an input to an output) failed by 1.3 ps in the third run and passed in the fourth, with the same RTL on that path, so its margin is within what ABC's mapping moves from run to run.
 
-In the fourth run the worst paths run from the op record of an ``ojv_ord`` entry into the slot registers of the coalescer (``u_agu.u_coal.slot_pcs_reg``) with +36.8 ps, and the reset fan-out has +13.5 ps. In the fifth run, on the RTL of this release with the list-store logic and the page list of 1,024 entries in eight 128-word tiles, no endpoint fails: the worst paths run from the op record of an ``ojv_ord`` entry to the port-A register output ``m_vrfa_reg`` (+116.4 ps) and into the coalescer's slots (+152.5 ps), and the reset fan-out has +228.1 ps. The mapping moves these figures from run to run by tens of picoseconds, as the kill path shows. In the seventh run, with 576-bit arrays and the SECDED encoders and decoders, the worst endpoint is the kill path from ``s_kill_tag`` to ``m_cpl_valid`` (+74.7 ps), the worst register-to-register paths run from the registered kill mask of ``ojv_disp`` into the coalescer's slots (+110.6 ps), and the reset fan-out has +154.0 ps. The reassembly buffer, the data slots and the operand images take nine 64x64 tiles each and the read descriptors six, so the design has 33 ``fakeregfile_64x64`` and 8 ``fakeregfile_128x64``. All these figures will shrink in layout, because the netlist has no wire parasitics yet and its high-fanout nets are buffered only by ABC.
+In the fourth run the worst paths run from the op record of an ``ojv_ord`` entry into the slot registers of the coalescer (``u_agu.u_coal.slot_pcs_reg``) with +36.8 ps, and the reset fan-out has +13.5 ps. In the fifth run, on the RTL with the list-store logic and the page list of 1,024 entries in eight 128-word tiles, no endpoint fails: the worst paths run from the op record of an ``ojv_ord`` entry to the port-A register output ``m_vrfa_reg`` (+116.4 ps) and into the coalescer's slots (+152.5 ps), and the reset fan-out has +228.1 ps. The mapping moves these figures from run to run by tens of picoseconds, as the kill path shows. In the seventh run, with 576-bit arrays and the SECDED encoders and decoders, the worst endpoint is the kill path from ``s_kill_tag`` to ``m_cpl_valid`` (+74.7 ps), the worst register-to-register paths run from the registered kill mask of ``ojv_disp`` into the coalescer's slots (+110.6 ps), and the reset fan-out has +154.0 ps. The reassembly buffer, the data slots and the operand images take nine 64x64 tiles each and the read descriptors six, so the design has 33 ``fakeregfile_64x64`` and 8 ``fakeregfile_128x64``. In the eighth run, on the RTL of this release, no endpoint fails and the summary lists no path from an input to an output, so the port-to-port check of ``make synth`` passes on the full netlist. The five worst endpoints, which are also the worst register-to-register paths, run from the registered kill mask of ``ojv_disp`` into the coalescer's slots (``u_agu.u_coal.slot_pcs_reg``) with +98.1 ps. The reset fan-out has only +34.3 ps, the smallest margin it has had since the fourth run, and is still left to layout, where the reset tree is buffered. All these figures will shrink in layout, because the netlist has no wire parasitics yet and its high-fanout nets are buffered only by ABC.
 
 Netlist simulation
 ------------------
@@ -224,14 +232,34 @@ Netlist simulation
 
 Both steps print their build and run times. The Icarus build, the Icarus run and the whole Verilator step (build and test) each fail after ``NETLIST_TIMEOUT`` (14,400 s).
 
-The cell models were tried in both simulators on a small netlist of a ``DFFHQNx1_ASAP7_75t_R`` and an inverter. The flip-flops are built from UDP tables with ``$setuphold`` delayed nets. Verilator 5.052 accepts the tables and the delayed nets, and over 200 random cycles the flop matched a behavioural flop. It ignores the specify blocks (warning ``SPECIFYIGN``, waived in the netlist build) and needs ``--timescale 1ns/1ps``, because the cell files set a timescale and the netlist and testbench do not. The flow's ``dff.v``, written as a Verilator workaround for the UDPs, is therefore not needed and is not read, since it defines the same modules as the sequential file. Icarus Verilog 13 compiles all five files with messages that ``ifnone`` with an edge-sensitive path is not supported and builds the delayed nets, and the same 200 cycles matched. The whole testbench also passed a lint run in the netlist build's configuration, with the RTL in place of the netlist, and ``ojv_tb_gate_reset.sv`` passed on the RTL in Icarus (22 s).
+The cell models were tried in both simulators on a small netlist of a ``DFFHQNx1_ASAP7_75t_R`` and an inverter. The flip-flops are built from UDP tables with ``$setuphold`` delayed nets. Verilator 5.052 accepts the tables and the delayed nets, and over 200 random cycles the flop matched a behavioural flop. It ignores the specify blocks (warning ``SPECIFYIGN``, waived in the netlist build) and needs ``--timescale 1ns/1ps``, because the cell files set a timescale and the netlist and testbench do not. The flow's ``dff.v``, written as a Verilator workaround for the UDPs, is therefore not needed and is not read, since it defines the same modules as the sequential file. Icarus Verilog 13 compiles all five files with messages that ``ifnone`` with an edge-sensitive path is not supported and builds the delayed nets, and the same 200 cycles matched. The whole testbench also passed a lint run in the netlist build's configuration, with the RTL in place of the netlist, and ``ojv_tb_gate_reset.sv`` passed on the RTL in Icarus (22 s). With the RTL in place of the netlist, the netlist build with the port assertions only was built in 272 s and passed ``store_load``.
 
-``make synth`` of the RTL with the port-to-port check was started once. It was killed by the kernel for lack of memory after 58 minutes in Yosys, on a machine shared with several other builds (load average above 50), before it wrote a netlist. So this RTL has no synthesis figures yet, the port-to-port check has run only on a small test netlist in OpenROAD (where it reported the one path from a data input and left ``rst_n`` out), and ``make netlist`` has not run on a netlist.
+``make netlist`` was run on the netlist of the eighth ``make synth`` run (commit 4f2c47e, 513,439 cells), with both steps started together under ``nice`` on a machine with a load average of about 20.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Result
+     - Wall time
+     - Peak memory
+   * - ``make netlist-reset``
+     - passed, 16 control outputs known in each of the 64 cycles after reset
+     - 10 min (Icarus build 292 s, run 313 s)
+     - 5.1 GB
+   * - ``make netlist-test``
+     - not finished, the Verilator build was still in module inlining
+     - stopped after 74 min
+     - 5.2 GB until stopped
+
+A copy of the reset testbench that also printed data outputs showed that the netlist really starts at X. Before the first clock edge ``s_apb_pslverr`` and ``m_cpl_tag`` were X, and after reset ``m_axi_wdata`` and ``m_vrfw_data``, which have no reset, were still X while every control output was known.
+
+The Verilator build does not scale to this netlist. Verilator 5.052 decides for each instance whether to inline it and counts the instances of its module every time, so the work grows with the square of the instance count of each cell type. The netlist has 89,301 ``AO21x1``, 60,696 flip-flops and 57,052 ``BUFx2``, among others. A test netlist of 10,000 ``AO21x1`` and nothing else spent 86 s in that step (268 s in Verilator in all), which puts the full netlist at about six hours of CPU time for inlining alone, past ``NETLIST_TIMEOUT``. A build with the cells marked ``no_inline`` in a Verilator configuration file got past inlining but then spent its time in a loop of scope creation, and was stopped after 13 minutes. So ``make netlist-test`` cannot finish on the full netlist, and the netlist has not yet passed a top-level test. Flattening the netlist together with the cells' Liberty functions in Yosys before Verilator reads it should avoid both loops, but we have not tried it.
 
 Layout size
 -----------
 
-The full design has 515,172 cells, well past the 40,000 at which a layout is still run whole. A layout will therefore run at reduced size or unit by unit, from this configuration and SDC.
+The full design has 513,439 cells, well past the 40,000 at which a layout is still run whole. A layout will therefore run at reduced size or unit by unit, from this configuration and SDC.
 
 Layout
 ------
