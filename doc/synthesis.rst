@@ -254,7 +254,7 @@ The cell models were tried in both simulators on a small netlist of a ``DFFHQNx1
 
 A copy of the reset testbench that also printed data outputs showed that the netlist really starts at X. Before the first clock edge ``s_apb_pslverr`` and ``m_cpl_tag`` were X, and after reset ``m_axi_wdata`` and ``m_vrfw_data``, which have no reset, were still X while every control output was known.
 
-The Verilator build does not scale to this netlist. Verilator 5.052 decides for each instance whether to inline it and counts the instances of its module every time, so the work grows with the square of the instance count of each cell type. The netlist has 89,301 ``AO21x1``, 60,696 flip-flops and 57,052 ``BUFx2``, among others. A test netlist of 10,000 ``AO21x1`` and nothing else spent 86 s in that step (268 s in Verilator in all), which puts the full netlist at about six hours of CPU time for inlining alone, past ``NETLIST_TIMEOUT``. A build with the cells marked ``no_inline`` in a Verilator configuration file got past inlining but then spent its time in a loop of scope creation, and was stopped after 13 minutes. So ``make netlist-test`` cannot finish on the full netlist, and the netlist has not yet passed a top-level test. Flattening the netlist together with the cells' Liberty functions in Yosys before Verilator reads it should avoid both loops, but we have not tried it.
+The Verilator build does not scale to this netlist. Verilator 5.052 decides for each instance whether to inline it and counts the instances of its module every time, so the work grows with the square of the instance count of each cell type. The netlist has 89,301 ``AO21x1``, 60,696 flip-flops and 57,052 ``BUFx2``, among others. A test netlist of 10,000 ``AO21x1`` and nothing else spent 86 s in that step (268 s in Verilator in all), which puts the full netlist at about six hours of CPU time for inlining alone, past ``NETLIST_TIMEOUT``. A build with the cells marked ``no_inline`` in a Verilator configuration file got past inlining but then spent its time in a loop of scope creation, and was stopped after 13 minutes. So ``make netlist-test`` cannot finish on the full netlist, and the netlist has not yet passed a top-level test. One way around both loops is to flatten the netlist with the cells' Liberty functions in Yosys, so that Verilator reads one module of plain gates and flops. Yosys did that in 11 minutes at a peak of 6.2 GB (574,642 AND, 332,937 OR, 188,422 NOT and 60,696 flops, plus the 41 macros), but the Verilator build of the testbench on the result passed 10 GB within 5 minutes, before it had written any C++, and was stopped because the machine ran short of memory. That route also replaces the platform's Verilog cell models with the Liberty view, and it is not in ``make netlist``.
 
 Layout size
 -----------
