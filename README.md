@@ -70,7 +70,7 @@ Outside CI:
 | --- | --- |
 | `make model` | the four Murphi protocol models (needs the `rumur` package) |
 | `make synth` | full-size synthesis with the OpenROAD flow for ASAP7, timing at the slow corner and a check that no path runs from an input port to an output port (needs `FLOW_HOME`) |
-| `make netlist` | the `make synth` netlist under test: one top-level test in Verilator and the exit from reset from X in Icarus |
+| `make netlist` | the `make synth` netlist under test: one top-level test in Verilator (`make netlist-test`, which does not finish on the full netlist, Known issues) and the exit from reset from X in Icarus (`make netlist-reset`, passes in about 10 minutes) |
 | `make pnr` | layout unit by unit (`syn/pnr/*.mk`) from the one config and SDC, each run checked by `syn/pnr_check.py` |
 | `make soak` | the random top-level tests that `dv/soak.sh` lists, each on 100 consecutive seeds from `SOAK_SEED` (default 1000) that no CI list runs, `JOBS` at a time; it fails as `make test` does, and the logs of failing runs stay in `build/soak/logs` |
 | `make eqy-splits` | eqy proofs that the module splits of this release, and the earlier move of the xlat queue state into `ojv_xlat_pend`, left the logic unchanged (needs the git history) |
@@ -163,8 +163,8 @@ Both runs passed every step, with 39 of 39 mutant rows killed, proved equivalent
 ## Known issues
 
 - Layout sign-off is not done. Of the runs of the split only `regs` and `cpl_arb` have finished (both pass); `disp`, `ord`, `wb` and `rtrk` were still running when this release was cut, and `xlat`, `st` and the six AGU parts have not been started. `ojv_agu` whole (87,236 cells at VLEN 128) and the wiring of `ojv_lsu` between the laid-out units are in no run. A unit run gives a path that crosses the unit from an input to an output both 30% port delays; `ojv_ord`, `ojv_xlat`, `ojv_disp`, `ojv_cpl_arb` and `ojv_agu_contig` still have such paths (kill and ready feed-throughs), which are timing risks for their runs.
-- `make synth` has not finished on the RTL of this release: one run stopped at its 90-minute limit in the ABC mapping on the loaded machine and a second was stopped to free memory (the release before had one run killed by the out-of-memory killer and one stopped). So the synthesis figures above come from the previous release's RTL, and the port-to-port check of `make synth` has not run on the full netlist. The Yosys search of the elaborated RTL finds no path from an input to an output other than the reset gating (doc/synthesis.rst).
-- `make netlist` (one top-level test on the synthesized netlist and the exit from reset from X in Icarus) has been run only on a small test netlist and on the RTL, not on the full-size netlist of `make synth`, so its run times are not known.
+- The RTL margin before layout is small on two cross-unit paths of `make synth`: the kill mask of `ojv_disp` to the coalescer's slot registers (+98.1 ps) and the paths from `rst_n` (+34.3 ps, +154.0 ps in the previous release). Neither is in any layout run, because each crosses the units of the split (doc/synthesis.rst).
+- The synthesized netlist has not passed a top-level test. `make netlist-reset` passes on the full netlist (every one of the 16 valid, ready, interrupt and APB control outputs known in each of the 64 cycles after reset, started from X in Icarus, 10 min and 5.1 GB). `make netlist-test` does not finish: Verilator 5.052 spends time in its module inliner that grows with the square of each cell type's count (89,301 `AO21x1` among 513,439 cells), and after 74 minutes it was still inlining. Building with the cells kept out of inlining, and on a netlist flattened through the cells' Liberty functions, did not finish either (doc/synthesis.rst). So `make netlist` fails, and no run time is known for its test half.
 - The formal proofs of the read side, completion and the store side are bounded (depths 12 to 28, doc/formal.rst), because abc pdr did not converge on them. Only the two setup-ID proofs of the AGU element engine are unbounded. `progress` runs with buffer errors at depth 26, and its failure at cycle 22 was a hang of a load whose last line a double-bit error left with no byte to write, fixed in `ojv_wb_place`. `kill` runs without buffer errors, because with them it does not reach depth 14 within its limit. The simulation twin of `progress` cannot fire on a load that never offers its completion. `dbe` covers contiguous lines only.
 - Ordered indexed loads issue one read at a time and ordered indexed stores one write at a time: `vloxei64` with random indices runs at 0.016 elements per cycle and `vsoxei64` at 0.045 (`make test`). No target covers them. Under the random tests' latencies an ordered `vloxei8` of 512 elements takes about 38,000 cycles, longer than the testbench's 20,000-cycle watchdog, which therefore allows one round trip per element of a held ordered op.
 - A dense strided or segment line that holds more than eight pieces is read once per eight pieces: `vlseg2e32`, `vlseg4e16` and `vlseg8e8` at LMUL 1 read each line 2, 4 and 8 times (`make test`). A strided pass that starts at vstart > 0 spends 10 cycles on vstart x stride. No target covers these cases.
