@@ -26,7 +26,7 @@ synth:
 	mkdir -p $(SYNTH_DIR)/src/rtl
 	cp $(SYN_F) $(SYNTH_DIR)/src/
 	cp $(filter %.v,$(shell cat $(SYN_F))) rtl/*.vh $(SYNTH_DIR)/src/rtl/
-	cp syn/config.mk syn/constraints.sdc syn/synth_report.tcl $(SYNTH_DIR)/
+	cp syn/config.mk syn/constraints.sdc syn/hold_repair.tcl syn/synth_report.tcl $(SYNTH_DIR)/
 
 	$(SYNTH_FLOW) synth
 	$(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/$(SYNTH_DIR)/synth_report.tcl RUN_LOG_NAME_STEM=synth_report
