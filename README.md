@@ -133,21 +133,28 @@ The figures below have no target. They measure the cases that the known issues n
 
 These come from one run of `make synth` on the RTL of this release (doc/synthesis.rst). The netlist has no placement and no wire load. The flow also reports 266 maximum-slew and 5 maximum-capacitance violations, which synthesis does not repair. The full netlist is not laid out, and the unit runs below repair their own before routing. The worst path runs from the kill mask of `ojv_disp` to the coalescer's slot registers, between two units that the layout split puts in different runs.
 
-Layout (`make pnr`) runs unit by unit from one config and SDC at the 2350 ps clock, each run under 50,000 cells: `disp`, `ord`, `xlat`, `rtrk`, `regs`, the parts of `ojv_agu` and `cpl_arb` at product size, `wb` at VLEN 128 with 16 read IDs and `st` at VLEN 128 with 8 write-tracker entries (doc/synthesis.rst, Layout). Two runs of the split have finished and pass every check of `syn/pnr_check.py`, on RTL that this release did not change:
+Layout (`make pnr`) runs unit by unit from one config and SDC at the 2350 ps clock, each run under 50,000 cells: `disp`, `ord`, `xlat`, `rtrk`, `regs`, the parts of `ojv_agu` and `cpl_arb` at product size, `wb` at VLEN 128 with 16 read IDs and `st` at VLEN 128 with 8 write-tracker entries (doc/synthesis.rst, Layout). Six runs of the split have finished, and each passes every check of `syn/pnr_check.py`:
 
-| Run | Cells | Area | WC setup / hold | BC setup / hold | Unrouted nets / DRC | Wall time | Make target |
-| --- | --- | --- | --- | --- | --- | --- | --- |
-| `regs` | 3,224 | 405.9 µm² | +587.2 / +5.5 ps | +862.9 / +22.1 ps | 0 / 0 | 31 min | `make pnr-regs` |
-| `cpl_arb` | 1,016 | 105.7 µm² | +323.8 / +29.0 ps | +669.8 / +38.5 ps | 0 / 0 | 17 min | `make pnr-cpl_arb` |
+| Run | Cells | Area | WC setup / hold | BC setup / hold | Unrouted nets / DRC | Wall time | Make target | RTL |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `regs` | 3,224 | 405.9 µm² | +587.2 / +5.5 ps | +862.9 / +22.1 ps | 0 / 0 | 31 min | `make pnr-regs` | d95127f |
+| `cpl_arb` | 1,016 | 105.7 µm² | +323.8 / +29.0 ps | +669.8 / +38.5 ps | 0 / 0 | 17 min | `make pnr-cpl_arb` | d95127f |
+| `disp` | 16,234 | 2,229.0 µm² | +25.1 / +48.1 ps | +505.7 / +33.0 ps | 0 / 0 | 189 min | `make pnr-disp` | d95127f |
+| `agu_porta` | 97 | 10.3 µm² | +701.2 / +31.7 ps | +835.4 / +41.6 ps | 0 / 0 | 9 min | `make pnr-agu_porta` | d95127f |
+| `ord` | 31,699 | 4,422.2 µm² | +80.0 / +101.6 ps | +538.1 / +48.1 ps | 0 / 0 | 216 min | `make pnr-ord` | abfea54 |
+| `agu_lfill` | 6,757 | 801.3 µm² | +777.3 / +11.6 ps | +865.0 / +25.6 ps | 0 / 0 | 109 min | `make pnr-agu_lfill` | 4f2c47e |
 
-Cells leave out fill and tap cells. These runs shared the 8-core machine with up to four other flow runs and the simulation work, so their wall times are long. The other runs have not finished:
+Cells leave out fill and tap cells. The files of each unit in these runs are the same as in this release, which changed only `ojv_agu_elem_setup`, `ojv_wb_place`, `ojv_ord` (before the `ord` run) and `ojv_st_cap_img`. The runs shared the 8-core machine with other flow runs and the simulation work, so their wall times are long. The first `agu_lfill` run stopped in clock tree synthesis: hold repair of the flops that take `op_mask` straight from the input ports (50 ps minimum port delay against the clock tree's insertion delay) reached the flow's default limit of hold buffers, 20% of the instances, with 556 endpoints still failing. `syn/hold_repair.tcl` raises that repair limit to 50% in clock tree synthesis and global routing for every run. It bounds only the repair effort and changes no constraint. The earlier runs never reached the old limit, so the change leaves them as they were.
 
-| Run | Furthest step reached | Make target |
+The other runs have not passed:
+
+| Run | State | Make target |
 | --- | --- | --- |
-| `disp` | detailed routing, still running when this release was cut | `make pnr-disp` |
-| `ord` | detailed routing, still running when this release was cut; the RTL now registers `st_alloc_split` inside `ojv_ord`, which removes the feed-through that missed WC setup by 4.8 ps in the earlier attempt | `make pnr-ord` |
-| `wb`, `rtrk` | clock tree synthesis, still running when this release was cut | `make pnr-wb`, `make pnr-rtrk` |
-| `xlat`, `st`, `agu_porta`, `agu_lfill`, `agu_coal`, `agu_contig`, `agu_elem`, `agu_elem_rest` | not started in this release | |
+| `xlat` | missed. The run on the RTL of this release stopped in clock tree synthesis with WC setup at -39.6 ps after repair, on a path from the kill ports through the lookup of the release queue's head; an earlier run did not get past global routing. A change that keeps a kill of the head out of the release decision is being laid out and is not in this release | `make pnr-xlat` |
+| `wb` | detailed routing, still running when this release was cut (second attempt; the first reached detailed routing before it was stopped) | `make pnr-wb` |
+| `st` | global routing, still running when this release was cut | `make pnr-st` |
+| `rtrk` | not run in this release; an earlier run reached clock tree synthesis | `make pnr-rtrk` |
+| `agu_coal`, `agu_contig`, `agu_elem`, `agu_elem_rest` | not run yet | |
 
 `ojv_agu` whole is not laid out. At VLEN 128, the smallest size that keeps every stage, the flow's synthesis step gives 87,236 cells, well past the 50,000 that one run may hold, so its own logic (pass choice between the engines, the line-stream and fill muxes, the restore sequencing) is in no run.
 
@@ -162,7 +169,7 @@ Both runs passed every step, with 39 of 39 mutant rows killed, proved equivalent
 
 ## Known issues
 
-- Layout sign-off is not done. Of the runs of the split only `regs` and `cpl_arb` have finished (both pass); `disp`, `ord`, `wb` and `rtrk` were still running when this release was cut, and `xlat`, `st` and the six AGU parts have not been started. `ojv_agu` whole (87,236 cells at VLEN 128) and the wiring of `ojv_lsu` between the laid-out units are in no run. A unit run gives a path that crosses the unit from an input to an output both 30% port delays; `ojv_ord`, `ojv_xlat`, `ojv_disp`, `ojv_cpl_arb` and `ojv_agu_contig` still have such paths (kill and ready feed-throughs), which are timing risks for their runs.
+- Layout sign-off is not done. Six runs of the split pass (`regs`, `cpl_arb`, `disp`, `agu_porta`, `ord`, `agu_lfill`). `xlat` misses WC setup by 39.6 ps in clock tree synthesis on a path from its kill ports, after two attempts; a restructured release decision is being laid out outside this release. `wb` and `st` were still running, and `rtrk`, `agu_coal`, `agu_contig`, `agu_elem` and `agu_elem_rest` have not run in this release. `ojv_agu` whole (87,236 cells at VLEN 128) and the wiring of `ojv_lsu` between the laid-out units are in no run. A unit run gives a path that crosses the unit from an input to an output both 30% port delays; `ojv_ord`, `ojv_xlat`, `ojv_disp`, `ojv_cpl_arb` and `ojv_agu_contig` have such paths (kill and ready feed-throughs), and the `xlat` miss is one of them.
 - The RTL margin before layout is small on two cross-unit paths of `make synth`: the kill mask of `ojv_disp` to the coalescer's slot registers (+98.1 ps) and the paths from `rst_n` (+34.3 ps, +154.0 ps in the previous release). Neither is in any layout run, because each crosses the units of the split (doc/synthesis.rst).
 - The synthesized netlist has not passed a top-level test. `make netlist-reset` passes on the full netlist (every one of the 16 valid, ready, interrupt and APB control outputs known in each of the 64 cycles after reset, started from X in Icarus, 10 min and 5.1 GB). `make netlist-test` does not finish: Verilator 5.052 spends time in its module inliner that grows with the square of each cell type's count (89,301 `AO21x1` among 513,439 cells), and after 74 minutes it was still inlining. Building with the cells kept out of inlining, and on a netlist flattened through the cells' Liberty functions, did not finish either (doc/synthesis.rst). So `make netlist` fails, and no run time is known for its test half.
 - The formal proofs of the read side, completion and the store side are bounded (depths 12 to 28, doc/formal.rst), because abc pdr did not converge on them. Only the two setup-ID proofs of the AGU element engine are unbounded. `progress` runs with buffer errors at depth 26, and its failure at cycle 22 was a hang of a load whose last line a double-bit error left with no byte to write, fixed in `ojv_wb_place`. `kill` runs without buffer errors, because with them it does not reach depth 14 within its limit. The simulation twin of `progress` cannot fire on a load that never offers its completion. `dbe` covers contiguous lines only.
