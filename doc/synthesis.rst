@@ -292,4 +292,99 @@ A reduced size shrinks only counts and widths (VLEN, read IDs, write-tracker ent
      - ``ojv_st``
      - VLEN 128, 8 write-tracker entries
 
-The wiring of ``ojv_agu`` and ``ojv_lsu`` between these parts is in no run. ``make pnr-RUN`` runs one of them, ``make pnr`` all of them one after another. Each run copies the sources, ``syn/config.mk``, the SDC and the two scripts into ``build/pnr/RUN`` and calls the flow's ``finish`` target there (synthesis, floorplan with 40% utilization, placement, clock tree, global and detailed routing, fill). ``syn/pnr_report.tcl`` then loads the final database with its parasitics (extracted where the platform has extraction rules, else from the global route, as the flow's own final report does) and writes ``pnr_summary.rpt``: cells and macros without fill and tap cells, area, the number of signal nets and of those without a routed wire, and the worst setup and hold slack with their TNS at WC and at BC. ``syn/pnr_check.py`` reads that summary and the detailed router's log. It fails when the summary or the log is missing, when a summary line does not parse or a figure is missing, when a net is unrouted, when the router's last violation count is not 0, or when any worst slack is negative, and it prints the figures on two lines per run.
+The wiring of ``ojv_agu`` and ``ojv_lsu`` between these parts is in no run. ``make pnr-RUN`` runs one of them, ``make pnr`` all of them one after another. Each run copies the sources, ``syn/config.mk``, the SDC, the hold-repair hook ``syn/hold_repair.tcl`` and the two report scripts into ``build/pnr/RUN`` and calls the flow's ``finish`` target there (synthesis, floorplan with 40% utilization, placement, clock tree, global and detailed routing, fill). ``syn/pnr_report.tcl`` then loads the final database with its parasitics (extracted where the platform has extraction rules, else from the global route, as the flow's own final report does) and writes ``pnr_summary.rpt``: cells and macros without fill and tap cells, area, the number of signal nets and of those without a routed wire, and the worst setup and hold slack with their TNS at WC and at BC. ``syn/pnr_check.py`` reads that summary and the detailed router's log. It fails when the summary or the log is missing, when a summary line does not parse or a figure is missing, when a net is unrouted, when the router's last violation count is not 0, or when any worst slack is negative, and it prints the figures on two lines per run.
+
+Hold repair
+~~~~~~~~~~~
+
+The SDC's 50 ps minimum input delay is well below the insertion delay of a unit's clock tree, so every flop and macro pin fed straight from an input port fails hold after CTS and needs a chain of hold buffers. The flow's ``repair_timing`` inserts hold buffers for at most 20% of the instances (its ``-max_buffer_percent`` default) and then stops with RSZ-0060, which fails the CTS step. That happened in two earlier runs. In ``agu_lfill`` 556 endpoints failed hold by up to 69 ps, most of them ``op_mask`` flops loaded straight from the ports, and CTS stopped after 1,106 buffers. In ``rtrk`` 4,123 endpoints failed by up to 312 ps, at the write-data pins of the descriptor RAM and at input flops, and CTS stopped after 6,359 buffers.
+
+We therefore raise the limit to 50% for every ``repair_timing`` of the CTS and global-route steps. ``syn/hold_repair.tcl`` wraps the flow's ``repair_timing_helper`` so that it adds ``-max_buffer_percent 50``, and ``syn/config.mk`` names that file as the flow's ``PRE_CTS_TCL`` and ``PRE_GLOBAL_ROUTE_TCL`` hooks (``make synth`` and ``make pnr`` copy it next to the config). The limit only bounds the effort of the repair. The clock, the port delays and the rest of the flow settings stay as they were. With it, CTS of ``agu_lfill`` met hold with 1,598 buffers.
+
+The runs of ``regs``, ``cpl_arb``, ``disp`` and ``agu_porta`` (RTL d95127f) and of ``ord`` (RTL abfea54) were made before this change. None of them reached the old limit (``regs`` inserted 193 hold buffers, ``disp`` 5, ``ord`` 4,484, ``cpl_arb`` and ``agu_porta`` none), so the new limit would not have changed them. Their units' files are the same on this release's RTL (``git diff`` of each unit's files against the commit it ran on is empty), so their results stand.
+
+The kill path of xlat
+~~~~~~~~~~~~~~~~~~~~~
+
+The first ``xlat`` run, on the RTL of 4f2c47e, failed setup at CTS on paths from the kill port to the release outputs. With placement parasitics the path from ``kill_mask`` to ``sl_bmask`` took 1,123 ps of the 940 ps that the SDC leaves between an input and an output (-182.8 ps), and ``ld_valid``, ``wbe_issue_valid``, ``pchk_valid``, ``wbe_end_valid`` and ``abort_valid`` missed by 28 to 68 ps. CTS's setup repair got no further than -39.6 ps on 83 endpoints, so the run was stopped there. In ``ojv_xlat_rel`` a kill of the head item in the same cycle cleared its ``head_live``, which steered the whole release decision, so the kill went through the tag lookup, the release logic and then the fan-out of the 64-bit byte mask and the fault fields.
+
+A change is being laid out that is not in this release, because it has not run the whole top-level list or a layout to the end. In it the release decision takes the head as it stood before this cycle's kill (``head_held`` from ``ojv_xlat_pend``), and a kill of the head in the same cycle, looked up from the head's own tag or entry, overrules it afterwards. It pops the head and clears every valid of the release and the fault-state update, which is what the old code did for a killed head. The byte mask and the fault fields no longer depend on the kill, so the fault fields may be nonzero with their valid low in that cycle. The check queue computes its own ``head_live`` from ``head_held`` as before. Yosys (``equiv_make``, ``equiv_simple`` and ``equiv_induct`` on the old and new ``ojv_xlat_rel``, run by hand and not a make target) proved every register and every other output equal. What stayed unproven is the fault state behind the six fault outputs. The 65 top-level runs of the kill, fault, translation and random tests that touch ``xlat`` passed (``dv/run_tests.sh`` with a list of those lines of ``dv/tests/list.txt``), and the whole list was not run. With placement parasitics the kill paths of the second run have at least +175 ps, and CTS's setup repair ended at +2.3 ps on a path from a register to ``pchk_valid``.
+
+Results
+~~~~~~~
+
+Every figure below is from ``make pnr-RUN`` and the output of ``syn/pnr_check.py``. Slack is the worst slack, setup / hold, with the parasitics of the final database. Time is the sum of the elapsed times of the flow steps, on a machine shared with other builds. The RTL is the commit whose files of the unit the run read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - RTL
+     - Cells
+     - Area
+     - WC setup / hold
+     - BC setup / hold
+     - DRC / unrouted
+     - Time
+     - Check
+   * - ``make pnr-regs``
+     - d95127f
+     - 3,224
+     - 405.9 µm²
+     - +587.2 / +5.5 ps
+     - +862.9 / +22.1 ps
+     - 0 / 0
+     - 31 min
+     - pass
+   * - ``make pnr-cpl_arb``
+     - d95127f
+     - 1,016
+     - 105.7 µm²
+     - +323.8 / +29.0 ps
+     - +669.8 / +38.5 ps
+     - 0 / 0
+     - 17 min
+     - pass
+   * - ``make pnr-disp``
+     - d95127f
+     - 16,234
+     - 2,229.0 µm²
+     - +25.1 / +48.1 ps
+     - +505.7 / +33.0 ps
+     - 0 / 0
+     - 189 min
+     - pass
+   * - ``make pnr-agu_porta``
+     - d95127f
+     - 97
+     - 10.3 µm²
+     - +701.2 / +31.7 ps
+     - +835.4 / +41.6 ps
+     - 0 / 0
+     - 9 min
+     - pass
+   * - ``make pnr-ord``
+     - abfea54
+     - 31,699
+     - 4,422.2 µm²
+     - +80.0 / +101.6 ps
+     - +538.1 / +48.1 ps
+     - 0 / 0
+     - 216 min
+     - pass
+   * - ``make pnr-agu_lfill``
+     - 4f2c47e
+     - 6,757
+     - 801.3 µm²
+     - +777.3 / +11.6 ps
+     - +865.0 / +25.6 ps
+     - 0 / 0
+     - 107 min
+     - pass
+
+When these figures were taken, three more runs were still going and five had not started (the runs went at most three at a time):
+
+* ``make pnr-wb`` (4f2c47e, 47,444 cells after synthesis) was in detailed routing. CTS met hold with 5,593 buffers, and the repair after global routing left +0.5 ps of setup slack and no hold violation.
+* ``make pnr-xlat`` (the second run, 35,894 cells after synthesis, on the RTL of that change and not of this release) had started detailed routing, which waits while the ``wb`` router runs so that the two do not share the memory. CTS met hold with 9,610 buffers, and the repair after global routing left +7.8 ps of setup slack and no hold violation.
+* ``make pnr-st`` (4f2c47e, 51,711 cells after synthesis, more than the 40,000 that a run should take) was in global routing. CTS met hold with 10,583 buffers and found no setup violation.
+* ``rtrk``, ``agu_coal``, ``agu_contig``, ``agu_elem`` and ``agu_elem_rest`` had not started, so the raised hold-repair limit has not yet been seen to work on ``rtrk``.
