@@ -133,7 +133,7 @@ The figures below have no target. They measure the cases that the known issues n
 
 These come from one run of `make synth` on the RTL of this release (doc/synthesis.rst). The netlist has no placement and no wire load. The flow also reports 266 maximum-slew and 5 maximum-capacitance violations, which synthesis does not repair. The full netlist is not laid out, and the unit runs below repair their own before routing. The worst path runs from the kill mask of `ojv_disp` to the coalescer's slot registers, between two units that the layout split puts in different runs.
 
-Layout (`make pnr`) runs unit by unit from one config and SDC at the 2350 ps clock, each run under 50,000 cells: `disp`, `ord`, `xlat`, `rtrk`, `regs`, the parts of `ojv_agu` and `cpl_arb` at product size, `wb` at VLEN 128 with 16 read IDs and `st` at VLEN 128 with 8 write-tracker entries (doc/synthesis.rst, Layout). Six runs of the split have finished, and each passes every check of `syn/pnr_check.py`:
+Layout (`make pnr`) runs unit by unit from one config and SDC at the 2350 ps clock, each run under 50,000 cells but `st` (51,711 after synthesis): `disp`, `ord`, `xlat`, `rtrk`, `regs`, the parts of `ojv_agu` and `cpl_arb` at product size, `wb` at VLEN 128 with 16 read IDs and `st` at VLEN 128 with 8 write-tracker entries (doc/synthesis.rst, Layout). Six runs of the split have finished, and each passes every check of `syn/pnr_check.py`:
 
 | Run | Cells | Area | WC setup / hold | BC setup / hold | Unrouted nets / DRC | Wall time | Make target | RTL |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -150,10 +150,10 @@ The other runs have not passed:
 
 | Run | State | Make target |
 | --- | --- | --- |
-| `xlat` | missed. The run on the RTL of this release stopped in clock tree synthesis with WC setup at -39.6 ps after repair, on a path from the kill ports through the lookup of the release queue's head; an earlier run did not get past global routing. A change that keeps a kill of the head out of the release decision is being laid out and is not in this release | `make pnr-xlat` |
-| `wb` | detailed routing, still running when this release was cut (second attempt; the first reached detailed routing before it was stopped) | `make pnr-wb` |
+| `xlat` | missed. The run on the RTL of this release stopped in clock tree synthesis with WC setup at -39.6 ps after repair, on a path from the kill ports through the lookup of the release queue's head; an earlier run did not get past global routing. A change that keeps a kill of the head out of the release decision is being laid out, outside this release; its run had reached detailed routing with +7.8 ps of setup slack after global routing | `make pnr-xlat` |
+| `wb` | detailed routing, still running when this release was cut, with +0.5 ps of setup slack after global routing (second attempt; the first reached detailed routing before it was stopped) | `make pnr-wb` |
 | `st` | global routing, still running when this release was cut | `make pnr-st` |
-| `rtrk` | not run in this release; an earlier run reached clock tree synthesis | `make pnr-rtrk` |
+| `rtrk` | not run in this release; an earlier run stopped in clock tree synthesis at the old hold-buffer limit, and the raised limit has not been tried on it | `make pnr-rtrk` |
 | `agu_coal`, `agu_contig`, `agu_elem`, `agu_elem_rest` | not run yet | |
 
 `ojv_agu` whole is not laid out. At VLEN 128, the smallest size that keeps every stage, the flow's synthesis step gives 87,236 cells, well past the 50,000 that one run may hold, so its own logic (pass choice between the engines, the line-stream and fill muxes, the restore sequencing) is in no run.
