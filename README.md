@@ -75,7 +75,7 @@ Outside CI:
 | `make soak` | the random top-level tests that `dv/soak.sh` lists, each on 100 consecutive seeds from `SOAK_SEED` (default 1000) that no CI list runs, `JOBS` at a time; it fails as `make test` does, and the logs of failing runs stay in `build/soak/logs` |
 | `make eqy-splits` | eqy proofs that the module splits of this release, and the earlier move of the xlat queue state into `ojv_xlat_pend`, left the logic unchanged (needs the git history) |
 
-`make soak` ran on the RTL of this release with `SOAK_SEED=5000` (seeds 5000 to 5099, 1,300 runs, three at a time beside the layout runs, about two hours): 1,299 passed. `random_faults` seed 5092 stopped on the testbench's cycle watchdog, 20,000 cycles without a completion, while an ordered `vloxei8` with 512 elements was still reading one element at a time at about 75 cycles per read. It was making progress, so the watchdog now adds one worst-case round trip per element of every held ordered indexed op, and the seed, which passes since, is in `dv/tests/list.txt`. The change only raises the limit that those 1,299 runs stayed under, with the same stimulus. The soak ran before the new generation checks of the st checker were merged (doc/formal.rst), so they have seen the 196 runs of `make test` but not the soak seeds.
+`make soak` ran on the RTL of this release with `SOAK_SEED=5000` (seeds 5000 to 5099, 1,300 runs, three at a time beside the layout runs, about two hours): 1,299 passed. `random_faults` seed 5092 stopped on the testbench's cycle watchdog, 20,000 cycles without a completion, while an ordered `vloxei8` with 512 elements was still reading one element at a time at about 75 cycles per read. It was making progress, so the watchdog now adds one worst-case round trip per element of every held ordered indexed op, and the seed, which passes since, is in `dv/tests/list.txt`. The change only raises the limit that those 1,299 runs stayed under, with the same stimulus. The soak ran before the new generation checks of the st checker were merged (doc/formal.rst), so they have seen the 197 top-level runs of `make test` but not the soak seeds.
 
 `make eqy-splits` proved every one of its nine runs equivalent, 9,091 partitions in all, in 42 minutes with two jobs per run on the shared machine (doc/formal.rst): the splits of `ojv_wb`, `ojv_ord`, `ojv_xlat`, `ojv_st_cap` and `ojv_agu_contig`, the piece fields of `ojv_agu_elem_pipe`, the tick counters of both trackers moved into `ojv_wdog_tick`, and the move into `ojv_xlat_pend`.
 
