@@ -350,9 +350,6 @@ module ojv_lsu_chk (
 
 endmodule
 
-`ifdef OJV_NETLIST
-// A synthesized netlist keeps only the port names of ojv_lsu, so the internal
-// inputs are tied off and the assertions on them are left out
 bind ojv_lsu ojv_lsu_chk u_ojv_lsu_chk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -379,6 +376,9 @@ bind ojv_lsu ojv_lsu_chk u_ojv_lsu_chk (
     .s_kill_tag    (s_kill_tag),
     .m_cpl_valid   (m_cpl_valid),
     .m_cpl_tag     (m_cpl_tag),
+`ifdef OJV_NETLIST
+    // A synthesized netlist keeps only the port names of ojv_lsu, so the
+    // internal inputs are tied off and the assertions on them are left out
     .kill_valid    (1'b0),
     .kill_mask     ('0),
     .op_valid      (1'b0),
@@ -393,35 +393,7 @@ bind ojv_lsu ojv_lsu_chk u_ojv_lsu_chk (
     .wcpl_valid    (1'b0),
     .wcpl_ready    (1'b0),
     .wcpl_tag      ('0)
-);
 `else
-
-bind ojv_lsu ojv_lsu_chk u_ojv_lsu_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .s_disp_valid  (s_disp_valid),
-    .s_disp_ready  (s_disp_ready),
-    .s_disp_tag    (s_disp_tag),
-    .s_disp_store  (s_disp_store),
-    .s_disp_mop    (s_disp_mop),
-    .s_disp_umop   (s_disp_umop),
-    .s_disp_nf     (s_disp_nf),
-    .s_disp_width  (s_disp_width),
-    .s_disp_vm     (s_disp_vm),
-    .s_disp_vtype  (s_disp_vtype),
-    .s_disp_vill   (s_disp_vill),
-    .s_disp_vl     (s_disp_vl),
-    .s_disp_vstart (s_disp_vstart),
-    .s_disp_vd     (s_disp_vd),
-    .s_disp_vs2    (s_disp_vs2),
-    .s_disp_vmask  (s_disp_vmask),
-    .s_disp_vdold  (s_disp_vdold),
-    .s_commit_valid(s_commit_valid),
-    .s_commit_tag  (s_commit_tag),
-    .s_kill_valid  (s_kill_valid),
-    .s_kill_tag    (s_kill_tag),
-    .m_cpl_valid   (m_cpl_valid),
-    .m_cpl_tag     (m_cpl_tag),
     .kill_valid    (kill_valid),
     .kill_mask     (kill_mask),
     .op_valid      (op_valid),
@@ -436,5 +408,5 @@ bind ojv_lsu ojv_lsu_chk u_ojv_lsu_chk (
     .wcpl_valid    (wcpl_valid),
     .wcpl_ready    (wcpl_ready),
     .wcpl_tag      (wcpl_tag)
-);
 `endif
+);
