@@ -2,6 +2,9 @@
 
 MODEL_DIR := build/model
 MODEL_NAMES := messages pipeline gather writes
+# Wall-clock limit of one model run. The pipeline and gather models take
+# about 100 s on an idle machine and over 250 s beside layout runs.
+MODEL_TIMEOUT ?= 1200
 MODEL_RUMUR_FLAGS := --quiet --pack-state off --set-capacity 6000000000 --colour off --threads 2
 
 .PHONY: model
@@ -21,7 +24,7 @@ $(MODEL_DIR)/%: $(MODEL_DIR)/%.c
 model: $(addprefix $(MODEL_DIR)/,$(MODEL_NAMES))
 	@for m in $(MODEL_NAMES); do \
 	  echo "model $$m"; \
-	  timeout 300 $(MODEL_DIR)/$$m > $(MODEL_DIR)/$$m.log 2>&1; rc=$$?; \
+	  timeout $(MODEL_TIMEOUT) $(MODEL_DIR)/$$m > $(MODEL_DIR)/$$m.log 2>&1; rc=$$?; \
 	  grep -A2 'State Space Explored' $(MODEL_DIR)/$$m.log | tail -1; \
 	  if [ $$rc -ne 0 ] || ! grep -q 'No error found' $(MODEL_DIR)/$$m.log; then \
 	    echo "model $$m FAILED (exit $$rc), see $(MODEL_DIR)/$$m.log"; exit 1; \
