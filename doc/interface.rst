@@ -154,7 +154,7 @@ A tag is held from the cycle its op is accepted until the cycle it is committed 
 
 Kill and commit may arrive in the same cycle for different tags. A new op is accepted at most 6 cycles after a kill, whatever is outstanding.
 
-The fence handshake completes only when the LSU holds no op, has no read, write or TLB request outstanding (a timed-out read or write no longer counts, so a response that never comes does not hold the fence) and no completion pending; the page cache is empty from the next cycle on. The core must fence on every change of privilege, ``satp``, ``SUM`` or ``MXR``.
+The fence handshake completes only when the LSU holds no op, has no read, write or TLB request outstanding (a read or write that has timed out no longer counts, so with its watchdog enabled a response that never comes does not hold the fence) and no completion pending; the page cache is empty from the next cycle on. The core must fence on every change of privilege, ``satp``, ``SUM`` or ``MXR``.
 
 Completion
 ----------
@@ -236,7 +236,7 @@ TLB port
      - 1, 2, 36
      - reply: status 0 translated to ``ppn``, 1 page fault, 2 access fault, 3 miss, retry later
 
-The LSU sends at most one request per cycle and has at most four without a reply. A reply frees its credit for the next cycle, not for its own, so a TLB that replies within three cycles of the request still takes one request per cycle. The TLB replies in request order, at least one cycle after the request. It must reply to every request exactly once. A reply carries no tag and the port has no watchdog, so a reply that never comes is not detected and nothing is logged. A store request checks write permission; a load request checks read permission only.
+The LSU sends at most one request per cycle and has at most four without a reply. A reply frees its credit for the next cycle, not for its own, so a TLB that replies within three cycles of the request still takes one request per cycle. The TLB replies in request order, at least one cycle after the request. It must reply to every request exactly once. A reply carries no tag and the port has no watchdog, so a reply that never comes is not detected and nothing is logged. Its request stays outstanding until reset, so no fence is accepted, and the line or page check that waits for it is never released unless its op is killed. A waiting line holds every later load and store line behind it, because ``xlat`` releases lines in order, and a waiting page check holds every later page check. Replies are matched to requests by their order alone, so a TLB that skips a reply and answers later requests has each of those replies taken for the request before it. A store request checks write permission; a load request checks read permission only.
 
 AXI4 master
 -----------
@@ -412,9 +412,9 @@ A double-bit error (any uncorrectable syndrome) has these outcomes:
 
 An op with several errors reports the lowest element. A granule that no active element uses is decoded and counted like any other in the slots and images. A line assembled from a data slot with a bad granule is suppressed only when it strobes a byte of that granule; otherwise the line is sent and nothing is logged.
 
-**Read watchdog.** With ``RD_WDOG`` = L not zero, a read whose R beat has not arrived L cycles after its AR handshake times out, at the latest L + L/4 + 8 cycles after the handshake (a coarse timer serves all 64 IDs). A timeout is an access fault (cause 5) at the lowest active element of the line, reported like an RRESP error. The read ID stays allocated, and its late beat, whenever it comes, only frees it: the beat writes nothing and reports nothing. An ordered indexed op does not issue its next line before the late beat of a timed-out line, so another master still sees its accesses in element order. A change from 0 arms only the reads issued after it. A change to 0 stops the watchdog at once, so reads in flight then wait for their beats. A change between two non-zero values also applies to reads in flight, which then time out no earlier than the smaller and no later than the bound of the larger limit. With L = 0 a read waits for its beat forever.
+**Read watchdog.** With ``RD_WDOG`` = L not zero, a read whose R beat has not arrived L cycles after its AR handshake times out, at the latest L + L/4 + 8 cycles after the handshake (a coarse timer serves all 64 IDs). A timeout is an access fault (cause 5) at the lowest active element of the line, reported like an RRESP error. The read ID stays allocated, and its late beat, whenever it comes, only frees it: the beat writes nothing and reports nothing. An ordered indexed op does not issue its next line before the late beat of a timed-out line, so another master still sees its accesses in element order. If that beat never comes, no later ordered load line, of the same op or a later one, is issued until reset. The first of them waits at the head of the read issue, and every later load and store line waits behind it, because ``xlat`` releases lines in order. A change from 0 arms only the reads issued after it. A change to 0 stops the watchdog at once, so reads in flight then wait for their beats. A change between two non-zero values also applies to reads in flight, which then time out no earlier than the smaller and no later than the bound of the larger limit. With L = 0 a read waits for its beat forever. A beat that never comes then leaves its op without a completion and its read ID allocated until reset, nothing is logged, and no fence is accepted, even after the op is killed. When the line is ordered, the later lines wait as above.
 
-**Write watchdog.** With ``WR_WDOG`` = L not zero, a write whose B has not arrived L cycles after its AW handshake times out within the same bound. A timeout logs cause 3 with the line's physical address and write-tracker entry and counts the write as finished for its store, so the store can leave the op table. The write-tracker entry stays allocated until the late B, so its ID is not reused and a later write with a common strobed byte to the same line keeps waiting for it. The late B frees the entry and reports nothing, whatever its BRESP. If the B never comes, the entry stays allocated until reset, and a later write that overlaps it never goes out, which stalls the perform passes behind it. The cause-3 entry is then the only report, because a logged hang is preferred to a silent overwrite. A change of ``WR_WDOG`` applies at once to every write in flight, so a write issued before the change times out between the bounds of the old and the new limit. Writes that time out together are logged one per cycle, lowest write-tracker entry first.
+**Write watchdog.** With ``WR_WDOG`` = L not zero, a write whose B has not arrived L cycles after its AW handshake times out within the same bound. A timeout logs cause 3 with the line's physical address and write-tracker entry and counts the write as finished for its store, so the store can leave the op table. The write-tracker entry stays allocated until the late B, so its ID is not reused and a later write with a common strobed byte to the same line keeps waiting for it. The late B frees the entry and reports nothing, whatever its BRESP. If the B never comes, the entry stays allocated until reset. A later write with a common strobed byte on that line then never goes out, and neither does any later ordered write when the lost one was ordered. The waiting line stalls its own perform pass and every later load and store line, because ``st`` sends store lines in order and ``xlat`` releases all lines in order. The cause-3 entry is then the only report, because a logged hang is preferred to a silent overwrite. With L = 0 a write waits for its B forever, so a B that never comes is not logged, its store never leaves the op table and no fence is accepted. A change of ``WR_WDOG`` applies at once to every write in flight, so a write issued before the change times out between the bounds of the old and the new limit. Writes that time out together are logged one per cycle, lowest write-tracker entry first.
 
 **Write errors.** A BRESP of SLVERR (cause 1) or DECERR (cause 2) is logged with the line's physical address and write-tracker entry. Memory may or may not hold the line's data.
 
