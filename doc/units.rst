@@ -72,7 +72,7 @@ Page checks (ord to xlat)
 
 For a contiguous store, the trap element is the lowest of: ``cap_lo`` when page 0 faults and ``cap_lo`` lies on page 0 (below ``split``, or equal to it when the element at ``split`` straddles both pages), and ``cap_hi`` when page 1 faults. A page with no active element never traps. ``ord`` computes ``cap_lo``/``cap_hi`` itself for unmasked stores: the first element at or above ``VSTART``, and the first at or above ``split``, both below ``EVL``.
 
-``ord`` is three modules. ``ojv_ord`` holds the entries (valid and committed bits, the age matrix, the op record), the pass state, the candidates and the next-pass register. ``ojv_ord_range`` holds each entry's page range, its page checks and their answers, the check request register, the overlap stage and the load holds, and binds a contiguous store's page fault to ``cap_lo`` or ``cap_hi``. ``ojv_ord_cpl`` decides each store's trap and holds the store completion register. The per-entry fields cross between them as flat buses, one field per entry. The split moved every register unchanged into its new module, and eqy proves the split ``ojv_ord`` equivalent to the unsplit one (``formal/eqy/ojv_ord_split.eqy``, doc/formal.rst).
+``ord`` is three modules. ``ojv_ord`` holds the entries (valid and committed bits, the age matrix, the op record), the pass state, the candidates and the next-pass register. ``ojv_ord_range`` holds each entry's page range, its page checks and their answers, the check request register, the overlap stage and the load holds, and binds a contiguous store's page fault to ``cap_lo`` or ``cap_hi``. ``ojv_ord_cpl`` decides each store's trap and holds the store completion register. The per-entry fields cross between them as flat buses, one field per entry. The split moved every register unchanged into its new module, and eqy proves the split ``ojv_ord`` equivalent to the unsplit one (``formal/eqy/ojv_ord_split.eqy``, Formal proofs, Equivalence of the module splits).
 
 Line stream (agu to xlat)
 -------------------------
@@ -166,7 +166,7 @@ Inside the AGU, the element engine (``ojv_agu_elem``) hands pieces to the coales
 
 The AGU top runs one pass at a time. A pass is taken by the contiguous engine or the element engine according to its op, and it is not started while the other engine still has items of an earlier pass to send, so the items of one pass stay consecutive on the line stream.
 
-The contiguous engine is three modules. ``ojv_agu_contig`` takes the pass, computes its byte bounds in stages 1 and 2 and defines the layout of the op info that travels with it down the pipeline. ``ojv_agu_contig_image`` holds the elastic stages 3 to 6, which land the mask, build the active and fill images, shift the active image into line order and find the first active byte and lowest element of every line. It reads the op info at offsets that ``ojv_agu_contig`` passes as parameters, so the layout is written down once. ``ojv_agu_walk`` is the walker. The split moved no register and changed no stage, and eqy proves it equivalent to the unsplit module with its walker (``dv/eqy/agu_contig.eqy``, doc/formal.rst). The agu unit testbench passes unchanged (13,159 checks).
+The contiguous engine is three modules. ``ojv_agu_contig`` takes the pass, computes its byte bounds in stages 1 and 2 and defines the layout of the op info that travels with it down the pipeline. ``ojv_agu_contig_image`` holds the elastic stages 3 to 6, which land the mask, build the active and fill images, shift the active image into line order and find the first active byte and lowest element of every line. It reads the op info at offsets that ``ojv_agu_contig`` passes as parameters, so the layout is written down once. ``ojv_agu_walk`` is the walker. The split moved no register and changed no stage, and eqy proves it equivalent to the unsplit module with its walker (``dv/eqy/agu_contig.eqy``, Formal proofs, Equivalence of the module splits). The agu unit testbench passes unchanged (13,159 checks).
 
 Element engine
 ~~~~~~~~~~~~~~
@@ -286,7 +286,7 @@ xlat outputs
 
 ``xlat`` releases items in the order it received them. A load line leaves as ``ld_*`` to ``rtrk`` (``ld_line`` is the physical line address, ``PA >> 6``) and, in the same cycle, ``wbe_issue_valid``/``wbe_issue_tag`` tells ``wb`` to expect one more line of that tag. A load line with ``lq_pre`` skips the page cache and the TLB and leaves on ``lq_ppn``, or, when its ``lq_status`` is a fault, is treated exactly as a line whose translation faulted. The item with ``lq_last`` of a load pass produces ``wbe_end_valid`` with ``wbe_end_fof`` and, when a line of the pass faulted in either way, ``wbe_end_err``, ``wbe_end_elem`` and ``wbe_end_cause`` (13 or 5). After a fault ``xlat`` drops the pass's later lines, raises ``abort_valid``/``abort_tag`` once, and still delivers the end event. Store lines and store end items leave as ``sl_*`` to ``st``; ``sl_end`` marks the pass's last item, and an end item has ``sl_bmask`` zero. A store check fault binds as described above; a perform-pass line never faults because it carries its page.
 
-Inside ``xlat``, ``ojv_xlat`` keeps the lookup: the line input register with the fields the lookup needs, the arbitration between the line and check ports, the page cache (``ojv_xlat_pcache``), the miss table (``ojv_xlat_miss``), the page-list read of perform-pass lines and the page list (``ojv_xlat_plist``). ``ojv_xlat_check`` is the check port, with its input register and the in-order check queue that answers ``chk_rsp_*``. ``ojv_xlat_rel`` is the line queue with its in-order release, the fault state of a pass and the page-list writer. It also registers, at acceptance, the item fields that only the queue needs (byte mask, element, placement and pieces), so every field of the line input register still sits in one register stage. Both queues keep their translation state in ``ojv_xlat_pend``. Every register and reset value is unchanged. eqy proves the split equivalent to the unsplit module (``dv/eqy/xlat.eqy``), and the earlier move of the queue state into ``ojv_xlat_pend`` equivalent to the code before it (``dv/eqy/xlat_pend.eqy``, both in doc/formal.rst).
+Inside ``xlat``, ``ojv_xlat`` keeps the lookup: the line input register with the fields the lookup needs, the arbitration between the line and check ports, the page cache (``ojv_xlat_pcache``), the miss table (``ojv_xlat_miss``), the page-list read of perform-pass lines and the page list (``ojv_xlat_plist``). ``ojv_xlat_check`` is the check port, with its input register and the in-order check queue that answers ``chk_rsp_*``. ``ojv_xlat_rel`` is the line queue with its in-order release, the fault state of a pass and the page-list writer. It also registers, at acceptance, the item fields that only the queue needs (byte mask, element, placement and pieces), so every field of the line input register still sits in one register stage. Both queues keep their translation state in ``ojv_xlat_pend``. Every register and reset value is unchanged. eqy proves the split equivalent to the unsplit module (``dv/eqy/xlat.eqy``), and the earlier move of the queue state into ``ojv_xlat_pend`` equivalent to the code before it (``dv/eqy/xlat_pend.eqy``, both in Formal proofs, Equivalence of the module splits).
 
 rtrk and wb
 -----------
@@ -330,7 +330,7 @@ A list line is read like any other and moves into ``wb``'s second stage unrotate
 
 ``wb`` keeps per-tag state: lines expected (``wbe_issue`` and accepted fills add one, consumed lines and written fills subtract one), pass ended, lowest error element and cause. A consumed line whose ID is discarded changes nothing. A load completes when its pass has ended, its count is zero and none of its data waits in the carry register. A fault-only-first load with an error at e > 0 completes as done with ``vl`` = e. Killed tags lose their state in the kill cycle. When a translation fault and a read error bind to the same element (an element split across two lines), the translation fault's cause is kept, so the result does not depend on when the beat returns. An R beat whose ID is not allocated is dropped.
 
-``wb`` is three modules. ``ojv_wb`` pops the IDs, reads the slot and the descriptor and holds the decode stage D with its error report. ``ojv_wb_place`` holds the rotation into S2, the write slot, the carry register and the VRF write register, with ``ojv_wb_list`` below it. ``ojv_wb_cpl`` holds the per-tag state, the two completion queues, the output register and the restore slot (``ojv_wb_rest``). The write slot tells ``ojv_wb_cpl`` which line it counted off, with its error, and which tag it touched, and ``ojv_wb_cpl`` answers whether the carry's tag has nothing else due. The split moved every register unchanged into its new module, and eqy proves the split ``ojv_wb`` equivalent to the unsplit one (``formal/eqy/ojv_wb_split.eqy``, doc/formal.rst).
+``wb`` is three modules. ``ojv_wb`` pops the IDs, reads the slot and the descriptor and holds the decode stage D with its error report. ``ojv_wb_place`` holds the rotation into S2, the write slot, the carry register and the VRF write register, with ``ojv_wb_list`` below it. ``ojv_wb_cpl`` holds the per-tag state, the two completion queues, the output register and the restore slot (``ojv_wb_rest``). The write slot tells ``ojv_wb_cpl`` which line it counted off, with its error, and which tag it touched, and ``ojv_wb_cpl`` answers whether the carry's tag has nothing else due. The split moved every register unchanged into its new module, and eqy proves the split ``ojv_wb`` equivalent to the unsplit one (``formal/eqy/ojv_wb_split.eqy``, Formal proofs, Equivalence of the module splits).
 
 st
 --
@@ -339,7 +339,7 @@ st
 
 ``img_rd_valid``/``img_rd_ent``/``img_rd_idx`` read an image of a store for the AGU; ``img_rd_data`` follows exactly two cycles later, like a VRF port.
 
-The capture side is three modules. ``ojv_st_cap`` keeps the reservation order of the stores, picks the next store whose capture has ended and drives ``cap_done_*``. ``ojv_st_cap_data`` captures the data group through port B, with the free-slot bitmap, the slot counts, the early release of contiguous stores and the slot map that the assembly reads. ``ojv_st_cap_img`` captures the mask and index registers through port A, with the image bitmap, counts and map, the queue of port-A responses and the mask search for ``cap_lo`` and ``cap_hi``. Every register and reset value is unchanged, and eqy proves the split equivalent to the unsplit module (``dv/eqy/st_cap.eqy``, doc/formal.rst).
+The capture side is three modules. ``ojv_st_cap`` keeps the reservation order of the stores, picks the next store whose capture has ended and drives ``cap_done_*``. ``ojv_st_cap_data`` captures the data group through port B, with the free-slot bitmap, the slot counts, the early release of contiguous stores and the slot map that the assembly reads. ``ojv_st_cap_img`` captures the mask and index registers through port A, with the image bitmap, counts and map, the queue of port-A responses and the mask search for ``cap_lo`` and ``cap_hi``. Every register and reset value is unchanged, and eqy proves the split equivalent to the unsplit module (``dv/eqy/st_cap.eqy``, Formal proofs, Equivalence of the module splits).
 
 Store lines from ``xlat`` are assembled from the slots (``sl_rel`` and ``sl_rot`` give the source registers, as for loads) and sent with AW and W. The write tracker holds each write from AW until B and holds back a line that shares a strobed byte with a tracked write to the same physical line. A contiguous store reads each of its slots exactly once, in order, during its perform pass, so each slot is free again as soon as it has been read, and the store's whole slot reservation goes back to ``st_free_slots`` at its first read. The next store can then be admitted and captures into the slots as they come free; this overlap is what lets an LMUL-8 ``vse64`` stream keep 32 slots busy. It cannot deadlock, because the performing store is committed and its pass never waits for capture. ``st_done_valid``/``st_done_ent`` report that a store's perform pass has ended (its end item was assembled) and it has no write in flight; its slots and images are free then at the latest, and ``ord`` frees the entry. A killed (uncommitted) store frees its slots and images in the kill cycle. The registered ``st_free_slots`` and ``st_free_imgs`` show an allocation or a release one cycle later, which errs on the safe side.
 
@@ -356,7 +356,7 @@ In ``wb`` the decoders sit in the cycle the slot is read, and their outputs go i
 
 Each queue entry carries ``rb_timeout`` and ``rb_free``. A beat has ``rb_free`` set, and a timeout entry has ``rb_timeout`` set and ``rb_free`` clear. When a late beat arrives while its ID's timeout entry is still pending, the beat takes the entry's place with both bits set, so ``wb`` counts the error and returns the ID with one entry and the ID can never come back ahead of its timeout entry (design review S6). Because the discard bit is also set by a timeout, ``rtrk`` gives ``wb`` the kill part of it separately (``rid_killed``), and ``wb`` drops a timeout entry only when its ID was killed.
 
-The ordered flag of a timed-out ID stays set until the late beat, so the next line of an ordered op is not issued before that beat. This follows the protocol model (cases G1 and P7), where clearing the flag at the timeout let the next ordered line overtake a read that the slave still holds. An ordered op whose beat never comes therefore blocks the ordered lines behind it, as it does without the watchdog.
+The ordered flag of a timed-out ID stays set until the late beat, so the next line of an ordered op is not issued before that beat. This follows the gather model (Protocol models, case G1, and design review row P7), where clearing the flag at the timeout let the next ordered line overtake a read that the slave still holds. A beat that never comes therefore holds back every later ordered load line, with or without the watchdog. The first of them waits at the head of ``rtrk``'s input buffer, and since ``xlat`` releases load, check and store items from one in-order queue, every later load and store line waits behind it.
 
 A change of ``RD_WDOG`` between two non-zero values changes the tick at once, also for reads in flight, so such a read times out between the smaller limit and the bound of the larger one. Reads issued while ``RD_WDOG`` is 0 never time out, and a change to 0 stops the tick, so reads in flight then never time out either.
 
