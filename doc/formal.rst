@@ -48,7 +48,7 @@ How the completion harness follows a tag
 
 ``formal/ojv_cpl_formal.sv`` keeps its own model of the tags: held from the cycle after acceptance until commit, or until the cycle after the kill that removes it, the program order of the held tags, whether a completion has been seen, and which unit owns the completion. A kill of a held tag removes it, every held tag accepted after it and a tag accepted in the same cycle. An op handed to ``ord`` (``op_valid`` and ``op_ready``) belongs to ``ord`` when it is a store and to ``wb`` when it is a load. Illegal ops and no-ops complete from ``disp`` itself.
 
-A completion may appear in the kill cycle of its tag but never later. The core discards a completion that meets the kill of its tag, so the property is written to hold whether or not the RTL suppresses the completion in that cycle. The present RTL does suppress it.
+A completion may appear in the kill cycle of its tag but never later. The core discards a completion that meets the kill of its tag, so the property is written to hold whether or not the RTL suppresses the completion in that cycle. The present RTL does not always suppress it. ``m_cpl_valid`` is the output register of ``ojv_cpl_arb`` gated only by ``rst_n``, so a completion already in that register is presented in the kill cycle, and ``kill_now`` only keeps a pick of that cycle out of the register.
 
 Properties
 ----------
@@ -106,7 +106,7 @@ These are assumed in the read harness, and nothing else:
 These are assumed in the completion harness:
 
 - Reset is asserted in the first cycle only.
-- A tag is dispatched only when it is not held, or in the cycle in which it is committed. Commit names the oldest held tag, only after its completion has been seen, and never a tag that a kill of the same cycle removes. A kill never names a tag that has been committed since its dispatch (the core never kills a committed tag, doc/interface.rst). Kills of tags that are not held are otherwise free.
+- A tag is dispatched only when it is not held, or in the cycle in which it is committed. Commit names the oldest held tag, only after its completion has been seen, and never a tag that a kill of the same cycle removes. A kill never names a tag that has been committed since its dispatch (the core never kills a committed tag, Interface specification, Contracts with the neighbors). Kills of tags that are not held are otherwise free.
 - ``op_ready`` is free.
 - ``ord`` offers a completion only for a held store that it owns, ``wb`` only for a held load, and neither offers a tag again once its offer has been granted. In the cycle in which ``kill_valid`` names a tag, its offer may still be up.
 - Ops are unit-stride with SEW 8 and LMUL 1, and the width, ``vill``, ``vl`` (0 to 3), ``vstart`` (0 to 3) and the data register (0 to 15) are free. These take every route out of decode (illegal, no-op, load and store with work). The decode itself is checked in simulation by the reference decode of ``ojv_disp_chk``.
@@ -116,7 +116,7 @@ Results
 
 Depth counts clock cycles from the reset cycle on, so a depth of 15 checks cycles 0 to 14. Each task has a 500-second limit in its ``.sby`` file, which includes building the model, and ``make formal`` adds a 600-second limit around each and runs at most as many tasks at once as the machine has cores. For a failing ``abc bmc3`` run SymbiYosys replays the trace through ``smtbmc`` (yices) to write the VCD.
 
-The table gives the run of ``make formal`` inside ``.ci/run`` in a clean clone of this release on an 8-core machine, with all ten tasks of the three harnesses started together (eight at a time). Wall time is that of SymbiYosys for the task, model build included.
+The table gives the run of ``make formal`` inside ``.ci/run`` in a clean clone, on the RTL of commit 69dd964, on an 8-core machine, with all ten tasks of the three harnesses started together (eight at a time). The ``progress`` row is the exception described below. Wall time is that of SymbiYosys for the task, model build included.
 
 .. list-table::
    :header-rows: 1
@@ -177,15 +177,15 @@ The table gives the run of ``make formal`` inside ``.ci/run`` in a clean clone o
      - 80 s
      - pass
 
-The whole target took about two minutes there. It has not been timed on a 2-core machine, where the ten tasks run two at a time. ``once_late_reuse`` (not in ``make formal``) passed at depth 14 in an earlier run on a loaded machine.
+The whole target took about two minutes there. In the clean-clone ``.ci/run`` of commit e702d9b on two cores (README, CI time), where the ten tasks run two at a time, it took 416 s. The clean-clone ``.ci/run`` of commit e6d0121, whose RTL is that of this release, passed every task of ``make formal`` on 8 cores, and its times per task are not given here. ``once_late_reuse`` (not in ``make formal``) passed at depth 14 in an earlier run on a loaded machine.
 
-The ``progress`` row is from a later run with buffer flips, on the RTL with the fix described under A fault found by ``progress``. It was run alone with ``sby`` as under Running, on the shared 8-core machine at a load average near 23, and took 58 s of wall time and 48 s of CPU. The other rows are from the release run, before that fix. On the fixed RTL ``life``, ``kill``, ``cpl``, ``bytes`` and ``dbe`` were run again the same way at the depths above and passed in 65, 160, 142, 105 and 182 s at load averages of 20 to 30.
+The ``progress`` row is from a later run with buffer flips, on the RTL and harness of commit bbcbf29, which holds the fix described under A fault found by ``progress`` (commit a998e71). It was run alone with ``sby`` as under Running, on the shared 8-core machine at a load average near 23, and took 58 s of wall time and 48 s of CPU. The other rows are from the run on 69dd964, before that fix. On the RTL of a998e71 ``life``, ``kill``, ``cpl``, ``bytes`` and ``dbe`` were run again the same way at the depths above and passed in 65, 160, 142, 105 and 182 s at load averages of 20 to 30.
 
 ``progress`` with flips stays at depth 26 because each further cycle costs about three times the one before. In a run at depth 28 at a load average near 30, ``abc bmc3`` finished steps 24 to 27 after 28, 66, 285 and 966 s, and the task took 997 s of wall time. It passed, but depth 27 would leave little room inside the 500-second limit on a busy machine, and depth 28 does not fit. The first run at depth 28 failed at cycle 27, with and without flips. That was a harness fault: when the timeout entry of a read ID was popped in the same cycle as its late beat arrived, the harness counted the line's beat as returned twice, so the wait of its pass started while another line of the pass had not even sent its AR. The harness now counts the timeout entry only when the beat of that ID does not arrive in the same cycle, and the depth-28 run above is on the corrected harness.
 
 ``kill`` runs without flips. With flips in data and check bits it fails at cycle 9 in a harness fault: the flipped data bytes of a list line whose pieces overlap OR together into the watched byte ``0x5A``, although no watched line exists, as for ``bytes`` above. With flips in check bits only, as in ``bytes``, ``abc bmc3`` at a load average near 25 finished step 9 after 314 s and step 10 after 316 s, and had not finished step 11 when it was stopped 11 minutes later. It reached depth 11, and depth 14 does not fit in the limit.
 
-No proof is unbounded. The ``_pdr`` tasks of both ``.sby`` files run the same properties in abc pdr. ``life``, ``kill``, ``cpl`` and ``progress`` ran to the 290-second limit without converging in an earlier run (``bytes`` and ``dbe`` were not tried), and ``once_pdr`` also ran to its limit without converging, so they are not part of ``make formal``. ``smtbmc`` with yices, bitwuzla or boolector reached fewer steps than ``abc bmc3`` in the same time, also for ``once``.
+No proof of the read-side and completion harnesses is unbounded. The ``_pdr`` tasks of both ``.sby`` files run the same properties in abc pdr. ``life``, ``kill``, ``cpl`` and ``progress`` ran to the 290-second limit without converging in an earlier run (``bytes`` and ``dbe`` were not tried), and ``once_pdr`` also ran to its limit without converging, so they are not part of ``make formal``. ``smtbmc`` with yices, bitwuzla or boolector reached fewer steps than ``abc bmc3`` in the same time, also for ``once``.
 
 The depths cover these cases. A line accepted in the first cycle after reset completes at the earliest in cycle 10, so ``cpl``, ``bytes`` and ``dbe`` cover passes of one or two lines with kills and other tags' traffic around them, and ``dbe`` reaches the completion of a pass whose line has a bad granule. ``life`` is deep enough for all four IDs to be used and a freed one to be issued again. In ``once`` an op accepted in cycle 1 completes from ``disp`` in cycle 4 and from ``ord`` or ``wb`` in cycle 5 at the earliest, so depth 14 covers four ops in flight with a full queue, a kill among them, a tag dispatched again in the cycle after its kill and the completion of that second op.
 
@@ -233,7 +233,7 @@ The first runs of ``once`` failed at cycle 6, on the RTL before the kill path of
 
 The change of L6 took that filter out: the output register drives ``m_cpl_*`` directly, and a pick is kept out of the register by the kill set of its own cycle (``kill_now``), which ``disp`` forms from the held tags and their ages of that cycle. ``once`` passes on the present RTL. ``once_late_reuse`` in ``formal/ojv_cpl.sby`` repeats the proof without the reuse of a tag in its commit cycle, and is not part of ``make formal``.
 
-The harness assumes the core's rule that it never kills a committed tag. With the present RTL such a kill names a tag that is no longer held and has no effect, as ``doc/interface.rst`` says, but the proof does not cover it.
+The harness assumes the core's rule that it never kills a committed tag. With the present RTL such a kill names a tag that is no longer held and has no effect, as the Interface specification says (Commit, kill and fence), but the proof does not cover it.
 
 A fault found by ``progress``
 -----------------------------
@@ -379,7 +379,7 @@ Store results
 
 Depth counts clock cycles from the reset cycle on, as on the read side. The three tasks that ``make formal`` starts pass at depth 28; their times are in the table under Results. On a machine at a load average of 40 to 80 with its memory nearly full, ``st_commit`` and ``st_once`` needed 425 s and 439 s of wall time (about 75 s of CPU each), and ``st_wid`` ran into its limit twice before it passed on a quieter machine.
 
-On two idle cores ``st_commit`` and ``st_once`` need about 75 s of CPU each, so with the read-side tasks beside them ``make formal`` should end well inside ten minutes there. This has not been measured on a 2-core machine. On the loaded machine each further cycle of depth cost ``st_commit`` and ``st_once`` about 1.5 to 2 times the one before: in a run at depth 32, which ran into the 500-second limit, ``st_commit`` finished step 28 after 139 s and step 29 after 244 s of ``bmc3`` alone, and ``st_once`` step 29 after 293 s. Depth 28 leaves room for a busier machine.
+``st_commit`` and ``st_once`` need about 75 s of CPU each. In the clean-clone ``.ci/run`` of commit e702d9b on two cores, the ten tasks of ``make formal``, these three among them, took 416 s together (README, CI time). On the loaded machine each further cycle of depth cost ``st_commit`` and ``st_once`` about 1.5 to 2 times the one before: in a run at depth 32, which ran into the 500-second limit, ``st_commit`` finished step 28 after 139 s and step 29 after 244 s of ``bmc3`` alone, and ``st_once`` step 29 after 293 s. Depth 28 leaves room for a busier machine.
 
 The ``st_reach_*`` tasks assert that a goal never happens, so each of them fails at the first step where the environment can reach its goal. This shows that the assumptions leave the interesting traffic possible and tells how much of it fits in the depth. Goals 1 to 7 were run on the earlier harness whose RAM model kept each written word with free flipped bits, and goal 8 on the harness as committed. The present RAM model allows every word that the earlier one did, so no goal can come later now.
 
@@ -425,7 +425,7 @@ A store fault outside the harness
 
 ``st_commit`` and ``st_once`` could not reach the fault of review row L8. It sat in the setup entries of the AGU's element engine, which the store harness leaves out. There the AGU and ``xlat`` are free inputs, a store item is assumed to come from the perform pass taken for its entry, and its pieces and line address are free, the address being built by the harness from the entry and its generation. The wrong writes of that fault did belong to the right store: a live, committed store of the current generation of its entry, in its own perform pass, each line going out once with its own strobes. Both proofs accept such writes, and ``a_aw_store_live`` let them pass in simulation for the same reason. What was wrong was the addresses, made from another op's indices or stride, and these proofs follow neither addresses nor data.
 
-No property of ``formal/ojv_st_formal.sv`` can express the case, because that harness has nothing that turns a store's index images into its items' addresses. The harness of ``ojv_agu_elem_setup`` alone (Setup IDs of the element engine, below) proves without a bound what ``ojv_agu_chk`` now checks in simulation, ``a_setup_id_distinct`` and ``a_setup_landing_owned``, and on the RTL before the fix it fails both at cycle 10.
+No property of ``formal/ojv_st_formal.sv`` can express the case, because that harness has nothing that turns a store's index images into its items' addresses. The harness of ``ojv_agu_elem_setup`` alone (Setup IDs of the element engine, below) proves without a bound what ``ojv_agu_chk`` now checks in simulation, ``a_setup_id_distinct`` and ``a_setup_landing_owned``, and on the RTL before the fix both fail: the bounded tasks at step 10, and the unbounded ones with ``abc pdr`` traces of 19 and 22 steps (Setup results, below).
 
 Store: what is not proved
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -524,7 +524,7 @@ To show that the proofs catch the fault of review row L8, we ran them on a copy 
        formal/ojv_agu_setup.sby > build/setup_old/ojv_agu_setup.sby
    sby -f -d build/setup_old/setup_distinct_bmc build/setup_old/ojv_agu_setup.sby setup_distinct_bmc
 
-Both ``_bmc`` tasks fail at step 10, the first step at which the case can occur, and ``setup_distinct`` and ``setup_landing`` fail too, with ``abc pdr`` traces that end at steps 19 and 22 (pdr does not look for the shortest trace). The traces:
+Both ``_bmc`` tasks fail at step 10, the first step at which the case can occur, and ``setup_distinct`` and ``setup_landing`` fail too, with ``abc pdr`` traces that end at steps 19 and 22 (pdr does not look for the shortest trace). The traces of the ``_bmc`` tasks:
 
 - ``setup_distinct``: a pass takes ID 0 in cycle 1 and enters the walker in cycle 3. A pass is taken in every cycle from 2 to 9, and kills remove most of them. The take of cycle 9 gets ID 0 again, so in cycle 10 an entry and the walker, which has not ended its pass, both hold ID 0.
 - ``setup_landing``: a pass takes ID 0 in cycle 1 and waits in entry 0, because port A grants its index read only in cycle 8. Passes are taken in cycles 2 to 9 behind it and most of them are killed, and the take of cycle 9 gets ID 0 again. In cycle 10 the index read of entry 0 lands and finds two entries with ID 0, one of which never asked for it.
@@ -542,14 +542,14 @@ Running
 
 ``make formal`` needs SymbiYosys, Yosys with ``read_slang`` and yosys-abc. Each task leaves its work folder and log in ``build/formal/<task>``, and a failed task leaves its counterexample trace there as ``engine_0/trace.vcd``. The depths are set in ``formal/ojv_rtrk_wb.sby`` and ``formal/ojv_cpl.sby``. Their file paths are relative to the project root, so a single task, such as one of the ``_pdr`` tasks, is run from there with ``sby -f -d build/formal/<task> formal/<file>.sby <task>``.
 
-``formal/ojv_formal_sva.sv`` is bound into ``ojv_lsu`` and read with the bound checkers of ``dv/chk/ojv_chk.f`` in every top-level test. The new assertions of ``ojv_lsu_chk`` and ``ojv_wb_chk`` have not yet been run in a top-level or unit test.
+``formal/ojv_formal_sva.sv`` is bound into ``ojv_lsu`` and read with the bound checkers of ``dv/chk/ojv_chk.f`` in every top-level test.
 
 Equivalence of the module splits
 --------------------------------
 
 Several modules were split, or had part of their logic moved into a new module, without a change of logic. We check each such change with eqy, with the RTL before the change as gold and the RTL after it as gate, at the product parameters. Both designs are flattened at the boundary of the unit, so a moved register keeps its name below the instance it moved into, and each configuration maps those names back to the gold names. Every register of the gold design is matched to one of the gate design. eqy cuts both designs at the matched nets and proves each partition with its ``sat`` strategy, temporal induction of up to 5 steps. A proved partition holds from every state, so a run that proves every partition shows the two designs equivalent without a bound.
 
-``make eqy-splits`` extracts the RTL of the gold commits with ``git archive`` into ``build/eqy/gold/``, then runs the configurations below one at a time, each with two eqy jobs and a 30-minute limit (``EQY_JOBS``, ``EQY_TIME``), and prints the proved partitions of each run. It fails when a run does not prove its designs equivalent, a stopped run included. ``EQY_RUNS`` picks runs by name (``make eqy-splits EQY_RUNS="ord xlat"``). Each run leaves its log in ``build/eqy/<run>.log`` and its work folder, with the trace of any failed partition, in ``build/eqy/<run>/``. The target is not part of ``make ci`` and needs a clone that holds the commits named below. Except for ``xlat_pend``, the gate is the RTL of commit d95127f, the first release that holds every split, which the target extracts too, so a later change of logic in one of these modules does not show up as a difference of its split. The runs in the table below read the same RTL from the work tree of that commit.
+``make eqy-splits`` extracts the RTL of the gold commits with ``git archive`` into ``build/eqy/gold/``, then runs the configurations below one at a time, each with two eqy jobs and a 30-minute limit (``EQY_JOBS``, ``EQY_TIME``), and prints the proved partitions of each run. It fails when a run does not prove its designs equivalent, a stopped run included. ``EQY_RUNS`` picks runs by name (``make eqy-splits EQY_RUNS="ord xlat"``). Each run leaves its log in ``build/eqy/<run>.log`` and its work folder, with the trace of any failed partition, in ``build/eqy/<run>/``. The target is not part of ``make ci`` and needs a clone that holds the commits named below. Except for ``xlat_pend``, the gate is the RTL of commit d95127f, which holds every split, which the target extracts too, so a later change of logic in one of these modules does not show up as a difference of its split. The runs in the table below read the same RTL from the work tree of that commit.
 
 The table gives one run of ``make eqy-splits`` on the 8-core machine, shared with other jobs at a load average near 30.
 
