@@ -58,22 +58,26 @@ The synthesis build defines ``OJV_SYNTH_MACROS``, so ``ojv_ram_1r1w`` hands ever
      - Tiles
    * - Reassembly buffer
      - ``ojv_rtrk``
-     - 64 x 512
-     - 8
+     - 64 x 576
+     - 9 ``fakeregfile_64x64``
    * - Read descriptors
      - ``ojv_rtrk``
-     - 64 x 87
-     - 2
+     - 64 x 364
+     - 6 ``fakeregfile_64x64``
    * - Store data slots
      - ``ojv_st``
      - 32 x 576
-     - 9
+     - 9 ``fakeregfile_64x64``
    * - Operand images
      - ``ojv_st``
      - 16 x 576
-     - 9
+     - 9 ``fakeregfile_64x64``
+   * - Page list
+     - ``ojv_xlat``
+     - 1,024 x 36
+     - 8 ``fakeregfile_128x64``, one per bank
 
-The store data slots and the operand images carry their 64 check bits beside the data, so each takes nine tiles, two more macros in all than the 37 of the runs below, which were made before SECDED. The reassembly buffer is 512 bits wide until its SECDED is built, and will take nine tiles too. ``make synth`` has not been run on the 576-bit arrays.
+The reassembly buffer, the store data slots and the operand images carry their 64 check bits beside the data in the same word, so each takes nine tiles. With the six tiles of the read descriptors that makes 33 ``fakeregfile_64x64``, and the page list adds 8 ``fakeregfile_128x64``, which are the 41 macros of the last two runs below.
 
 The pins of both macros in their LEF and Liberty views are ``rclk``, ``wclk``, ``ren_in``, ``raddr_in``, ``rdata_out``, ``wen_in``, ``waddr_in``, ``wdata_in`` and ``wmask_in``, with 6 address bits on the 64x64 macro, 7 on the 128x64 macro, and 64 data and mask bits. They match the simulation models ``syn/fakeregfile_64x64.v`` and ``syn/fakeregfile_128x64.v`` that ``make lint`` reads with the synthesis build. Note that the macros' Liberty files describe one typical corner only (0.7 V, 25 C), so the same macro timing is used at WC and BC, and OpenSTA warns that the library already exists when the BC corner reads it.
 
@@ -132,7 +136,7 @@ The synthesized netlist has no placement and therefore no wire load, and its res
 Results
 -------
 
-``make synth`` was run eight times. The first three ran on the RTL before the element engine landed: first as the flow was set up, then after each of two changes to the kill filter of the completion output. The fourth ran on the RTL with the element engine, the coalescer and the list fills, before the list-store logic of ``ojv_ord``, ``ojv_xlat`` and the page list landed. The fifth ran on the RTL with the list-store logic, and a sixth run of that same RTL gave the same figures. The seventh ran on the RTL of the previous release with SECDED on the three arrays, both watchdogs and the complete register map, before one last change that adds a compare with zero to the index read-ahead limit of ``ojv_agu_elem_walk``. The eighth ran on the RTL of this release (commit 4f2c47e), which removed the two paths from an input to an output, split five modules and changed the identification register. Earlier runs of this RTL did not finish, because they were stopped by the kernel for lack of memory or to free the machine. The first three took 14 to 19 minutes, the fourth to sixth about 35 minutes each and the seventh about 50 minutes on a loaded machine, most of it in ABC. The eighth took 98 minutes on a machine with a load average above 20 (88 minutes in the Yosys step, most of it in ABC, and 9 minutes for the report), and Yosys peaked at 4.9 GB.
+``make synth`` was run eight times. The first three ran on the RTL before the element engine landed: first as the flow was set up, then after each of two changes to the kill filter of the completion output. The fourth ran on the RTL with the element engine, the coalescer and the list fills, before the list-store logic of ``ojv_ord``, ``ojv_xlat`` and the page list landed. The fifth ran on the RTL with the list-store logic, and a sixth run of that same RTL gave the same figures. The seventh ran on the RTL of commit cfdcca2, with SECDED on the three arrays, both watchdogs and the complete register map, before commit 6037081 added a compare with zero to the index read-ahead limit of ``ojv_agu_elem_walk``. The eighth ran on the RTL of this release (commit 4f2c47e), which removed the two paths from an input to an output, split five modules and changed the identification register. Earlier runs of this RTL did not finish, because they were stopped by the kernel for lack of memory or to free the machine. The first three took 14 to 19 minutes, the fourth to sixth about 35 minutes each and the seventh about 50 minutes on a loaded machine, most of it in ABC. The eighth took 98 minutes on a machine with a load average above 20 (88 minutes in the Yosys step, most of it in ABC, and 9 minutes for the report), and Yosys peaked at 4.9 GB.
 
 .. list-table::
    :header-rows: 1
@@ -143,7 +147,7 @@ Results
      - After the offer filter
      - With the element engine
      - With list stores
-     - Previous release
+     - cfdcca2
      - This release (4f2c47e)
    * - Cells, macros included
      - 223,336
@@ -261,7 +265,7 @@ The Verilator build does not scale to this netlist. Verilator 5.052 decides for 
 Layout size
 -----------
 
-The full design has 513,439 cells, well past the 40,000 at which a layout is still run whole. A layout will therefore run at reduced size or unit by unit, from this configuration and SDC.
+The full design has 513,439 cells, well past the 40,000 at which a layout is still run whole. The layout runs were therefore made unit by unit from this configuration and SDC, with ``wb`` and ``st`` at reduced size, and not every unit has been run (Layout, below).
 
 Layout
 ------
@@ -308,7 +312,7 @@ The kill path of xlat
 
 The first ``xlat`` run, on the RTL of 4f2c47e, failed setup at CTS on paths from the kill port to the release outputs. With placement parasitics the path from ``kill_mask`` to ``sl_bmask`` took 1,123 ps of the 940 ps that the SDC leaves between an input and an output (-182.8 ps), and ``ld_valid``, ``wbe_issue_valid``, ``pchk_valid``, ``wbe_end_valid`` and ``abort_valid`` missed by 28 to 68 ps. CTS's setup repair got no further than -39.6 ps on 83 endpoints, so the run was stopped there. In ``ojv_xlat_rel`` a kill of the head item in the same cycle cleared its ``head_live``, which steered the whole release decision, so the kill went through the tag lookup, the release logic and then the fan-out of the 64-bit byte mask and the fault fields.
 
-A change is being laid out that is not in this release, because it has not run the whole top-level list or a layout to the end. In it the release decision takes the head as it stood before this cycle's kill (``head_held`` from ``ojv_xlat_pend``), and a kill of the head in the same cycle, looked up from the head's own tag or entry, overrules it afterwards. It pops the head and clears every valid of the release and the fault-state update, which is what the old code did for a killed head. The byte mask and the fault fields no longer depend on the kill, so the fault fields may be nonzero with their valid low in that cycle. The check queue computes its own ``head_live`` from ``head_held`` as before. Yosys (``equiv_make``, ``equiv_simple`` and ``equiv_induct`` on the old and new ``ojv_xlat_rel``, run by hand and not a make target) proved every register and every other output equal. What stayed unproven is the fault state behind the six fault outputs. The 65 top-level runs of the kill, fault, translation and random tests that touch ``xlat`` passed (``dv/run_tests.sh`` with a list of those lines of ``dv/tests/list.txt``), and the whole list was not run. With placement parasitics the kill paths of the second run have at least +175 ps, and CTS's setup repair ended at +2.3 ps on a path from a register to ``pchk_valid``.
+A change is being laid out that is not in this release, because it has not run the whole top-level list or a layout to the end. In it the release decision takes the head as it stood before this cycle's kill (``head_held`` from ``ojv_xlat_pend``), and a kill of the head in the same cycle, looked up from the head's own tag or entry, overrules it afterwards. It pops the head and clears every valid of the release and the fault-state update, which is what the old code did for a killed head. The byte mask and the fault fields no longer depend on the kill, so the fault fields may be nonzero with their valid low in that cycle. The check queue computes its own ``head_live`` from ``head_held`` as before. Yosys (``equiv_make``, ``equiv_simple`` and ``equiv_induct`` on the old and new ``ojv_xlat_rel``, which no make target runs) proved every register and every other output equal. What stayed unproven is the fault state behind the six fault outputs. The 65 top-level runs of the kill, fault, translation and random tests that touch ``xlat`` passed (``dv/run_tests.sh`` with a list of those lines of ``dv/tests/list.txt``), and the whole list was not run. With placement parasitics the kill paths of the second run have at least +175 ps, and CTS's setup repair ended at +2.3 ps on a path from a register to ``pchk_valid``.
 
 Results
 ~~~~~~~
