@@ -28,7 +28,7 @@ Drawing the table
    * - ``~``, ``!``
      - removed
 
-Running the script again on the RTL of the commit that added the table gives the same 30 lines and changes. The test of each row was assigned by hand afterwards. ``draw.py --add N`` appends rows with new numbers and never redraws the existing ones.
+Running the script again on the RTL of the commit that added the table gives the same 30 lines and changes. ``draw.py`` numbers the rows in the order it draws them and gives each the default test of its unit, ``unit:<unit>`` for ``agu``, ``rtrk``, ``st`` and ``secded`` and ``top:random 1`` for the others. Where another test reaches the line more directly, or the default does not catch the row, the test column of ``table.tsv`` names that test instead. ``draw.py --add N`` appends rows numbered on from the highest number in the table, so a row that left keeps its number unused, and it never redraws the existing ones.
 
 ``draw.py --add N --files FILE...`` draws the added rows from the named RTL files only. Half of the rows in those files are control lines, rounded up and counting the rows already drawn there, so a later draw over the same files makes up for a row that left. A shared module outside the eight units is a unit of its own, named after the second word of its file name (``secded`` for ``ojv_secded_enc.v``). Added draws skip the header of a ``for`` loop, because a changed step gives a loop that never ends, which does not build (``M04``, ``M32`` and ``M38``).
 
@@ -98,7 +98,7 @@ The last line is ``N passed, M failed``, and the target fails on any failed row.
 Results
 -------
 
-The table below gives the result of every row with all eight units listed. It comes from a full ``make ci`` run in a clean clone, followed by a run of the ``wb`` and ``regs`` rows after the two survivors of that run (``M22`` and ``M28``) got their tests. Every named test passed on the unmodified RTL in both runs. The rows from ``M39`` on come from the runs described under Rows over the unit internals, and the table now holds 39 rows.
+The table below gives the result of every row with all eight units listed, from the ``make mutants`` step of the clean-clone ``.ci/run`` of commit e6d0121 (README, CI time). That step passed all 39 rows: 33 killed, 4 proved equivalent and the 2 waivers, so every named test also passed on the unmodified RTL. The RTL and the table have not changed since. The last column, what caught each row, comes from the earlier runs described in this chapter and was not compared with the log of that step.
 
 .. list-table::
    :header-rows: 1
@@ -422,11 +422,11 @@ The store-slot change and later the slot lookup of list lines moved the lines of
 
 ``M13`` (``rtl/ojv_xlat.v``, reset value of ``line_tail_reg``) and ``M15`` (``rtl/ojv_xlat.v``, reset value of ``chk_live_reg``) left the table when the pending-translation logic of the line queue and the check queue moved into ``rtl/ojv_xlat_pend.v``, which both queues now instantiate. Neither register exists in ``ojv_xlat.v`` any more, so both lines are gone. The same change and the load page-check change before it moved the lines of ``M05`` to ``M12``, ``M14`` and ``M16`` with their text unchanged, so only their line numbers were updated. The new file has no row yet; ``draw.py --add`` can add rows for it.
 
-The split of ``ojv_xlat``, ``ojv_st_cap`` and ``ojv_agu_contig`` into smaller modules moved the lines of seven rows: ``M14`` to ``ojv_xlat_check.v``, ``M16`` and ``M33`` to ``ojv_xlat_rel.v``, ``M25`` to ``M27`` to ``ojv_st_cap_data.v`` and ``M34`` to ``ojv_agu_contig_image.v``. Their file and line were updated. The formatter realigned the short register blocks of the new files, so the old and new text of ``M14`` and ``M33`` lost the padding before ``<=``, and only that spacing was updated. The results in the table above come from runs before the move. After it, the old text of all 31 rows was found on its named line. ``M34`` was started on its own with ``run.sh``, where the unmodified agu unit testbench passed, but its mutant build had not finished when this was written. The other six moved rows were not run after the move, because their builds could not finish in time on a heavily loaded machine.
+The split of ``ojv_xlat``, ``ojv_st_cap`` and ``ojv_agu_contig`` into smaller modules moved the lines of seven rows: ``M14`` to ``ojv_xlat_check.v``, ``M16`` and ``M33`` to ``ojv_xlat_rel.v``, ``M25`` to ``M27`` to ``ojv_st_cap_data.v`` and ``M34`` to ``ojv_agu_contig_image.v``. Their file and line were updated. The formatter realigned the short register blocks of the new files, so the old and new text of ``M14`` and ``M33`` lost the padding before ``<=``, and only that spacing was updated. After the move the old text of all 31 rows was found on its named line, and the moved rows were run again in the ``make mutants`` step given under Results.
 
 SECDED on the reassembly buffer and the read watchdog moved the lines of ``M17`` to ``M24`` and ``M31`` in ``rtl/ojv_rtrk.v`` and ``rtl/ojv_wb.v``, and carrying the element size of contiguous load lines to ``wb`` moved ``M09`` to ``M12``, ``M14``, ``M16``, ``M33`` and ``M34``. Only their line numbers were updated, and for ``M31`` the spacing of its old and new text, which the formatter realigned. ``M31`` stays equivalent for the same reason, with the line in stage 2 now loaded from the decode stage.
 
-The split of ``ojv_wb`` and ``ojv_ord`` moved ``M21`` to ``M24`` and ``M36`` to ``rtl/ojv_wb_cpl.v``, ``M31`` to ``rtl/ojv_wb_place.v``, ``M06`` to ``M08`` to ``rtl/ojv_ord_range.v`` and ``M05`` to ``rtl/ojv_ord_cpl.v``, and moving the read watchdog's tick counter into ``ojv_wdog_tick`` moved ``M17`` to ``M20`` up by a few lines in ``rtl/ojv_rtrk.v``. Their text is unchanged, except the spacing of ``M05``'s old and new text, which the formatter realigned in the smaller allocation block. Each moved row's old text was checked on its new line, but the rows have not been run against their tests since the move, so the results in the table above are those of the run before it.
+The split of ``ojv_wb`` and ``ojv_ord`` moved ``M21`` to ``M24`` and ``M36`` to ``rtl/ojv_wb_cpl.v``, ``M31`` to ``rtl/ojv_wb_place.v``, ``M06`` to ``M08`` to ``rtl/ojv_ord_range.v`` and ``M05`` to ``rtl/ojv_ord_cpl.v``, and moving the read watchdog's tick counter into ``ojv_wdog_tick`` moved ``M17`` to ``M20`` up by a few lines in ``rtl/ojv_rtrk.v``. Their text is unchanged, except the spacing of ``M05``'s old and new text, which the formatter realigned in the smaller allocation block. Each moved row's old text was checked on its new line, and the rows were run again in the ``make mutants`` step given under Results.
 
 Survivors
 ---------
@@ -447,11 +447,11 @@ Survivors
 
 ``M28`` and ``M29`` left the table when the register map was completed, because their lines are gone. A pop of the empty log no longer touches the overflow flag (the flag is now a copy of ``IRQ_STATUS`` [1]), and the status bits are set through a per-cycle set vector instead of ``irq_status_next``. Both were killed in the earlier runs. ``M30`` moved to line 164. Run again alone after the move, it is killed by the read-data stability assertion at ``ojv_regs_chk.sv:95``.
 
-Taking the kill lookup off the completion output shortened ``rtl/ojv_disp.v`` and moved ``M01``, ``M02`` and ``M03`` to lines 450, 449 and 310. Their text is unchanged, so only the line numbers were updated. They have not been run again since the move.
+Taking the kill lookup off the completion output shortened ``rtl/ojv_disp.v`` and moved ``M01``, ``M02`` and ``M03`` to lines 450, 449 and 310. Their text is unchanged, so only the line numbers were updated, and they were run again in the ``make mutants`` step given under Results.
 
 Run time
 --------
 
 ``M36`` and ``M37`` were drawn with ``draw.py --add 2`` after ``M28`` and ``M29`` had left the table, from the RTL with SECDED, both watchdogs and the register map, to bring the table back above 30 rows.
 
-``make mutants`` of the 39 rows took 35 min 12 s of wall time on two cores (``taskset -c 0,1``, two jobs, an empty cache), with 63 min of user and 4.5 min of system CPU time, and gave 39 passed, 0 failed. The unmodified top-level build took 525 s at ``-O0`` on one compile job while the other core built the unit testbenches and ran their tests. A top-level row then took 50 to 70 s (``slang``, Verilator, the few changed files, the link and the test run). The equivalence proofs took 44 s (``M12``), 66 s (``M35``), 196 s (``M42``) and 278 s (``M44``) beside the other rows. At ``-O0`` the correct runs of ``top:random 1`` and ``top:random_gather 1`` took 94 s and 79 s, and ``unit:rtrk`` and ``unit:st`` 69 s and 47 s, on those two shared cores. In the last whole clean-clone ``.ci/run`` on two cores before these changes, of the previous release, the step took 64 of its 98 minutes.
+``make mutants`` of the 39 rows took 35 min 12 s of wall time on two cores (``taskset -c 0,1``, two jobs, an empty cache), with 63 min of user and 4.5 min of system CPU time, and gave 39 passed, 0 failed. The unmodified top-level build took 525 s at ``-O0`` on one compile job while the other core built the unit testbenches and ran their tests. A top-level row then took 50 to 70 s (``slang``, Verilator, the few changed files, the link and the test run). The equivalence proofs took 44 s (``M12``), 66 s (``M35``), 196 s (``M42``) and 278 s (``M44``) beside the other rows. At ``-O0`` the correct runs of ``top:random 1`` and ``top:random_gather 1`` took 94 s and 79 s, and ``unit:rtrk`` and ``unit:st`` 69 s and 47 s, on those two shared cores. In an earlier whole clean-clone ``.ci/run`` on two cores, before these changes and of a commit that was not recorded, the step took 64 of its 98 minutes. In the clean-clone ``.ci/run`` of commit e702d9b on two cores, which has these changes, the step took 1,984 s (README, CI time).
