@@ -519,9 +519,9 @@ The gather model added these.
   and the discard bit leave it set, so the first ordered line after a killed
   ordered op waits for the killed op's last beat (cases G1 and G2).
 * By the same rule a write timeout does not release the ordered write
-  register, and the tracker entry stays allocated until its late B. The
-  interface does not say yet what a write timeout does to its entry. This was
-  not modeled.
+  register, and the tracker entry stays allocated until its late B. Neither
+  model checks the ordered case: the gather model has no write timeouts, and
+  the write model, which covers them, has no ordered stores.
 * A held ordered line stops the line stream behind it in xlat, loads and
   stores alike. That cannot deadlock, because the hold waits only for a
   response from the slave.
@@ -548,7 +548,10 @@ The gather model added these.
 * When ord allocates an entry it clears the entry's column in every other row
   of the age matrix (case G10).
 
-The write model added these. The interface does not say them yet.
+The write model added these. The Interface specification states them under
+Errors (Write watchdog, Write errors and the error log) and Ordering, except
+how a suppressed line passes the write tracker, which is internal (Unit
+interfaces, Errors, SECDED and watchdogs).
 
 * A write timeout is logged once with cause 3 and raises the interrupt. It
   takes the write off its store's count of writes in flight, so the store can
