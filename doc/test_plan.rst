@@ -1,7 +1,7 @@
 Test plan
 =========
 
-The block is verified at three levels. Bound checkers (``dv/chk/``) carry concurrent assertions on every handshake, queue and unit invariant and run in every simulation. The hardest units have testbenches of their own (``dv/unit/``). The top-level testbench (``dv/tb/``) drives ``ojv_lsu`` through models of the core, the VRF, the TLB, the AXI memory and the APB master, and checks every completion, every VRF write and the final memory against a transaction-level reference model written from the Interface specification. All runs use fixed seeds and start from random initial state.
+The block is tested at three levels. Bound checkers (``dv/chk/``) carry concurrent assertions on every handshake, queue and unit invariant and run in every simulation. The hardest units have testbenches of their own (``dv/unit/``). The top-level testbench (``dv/tb/``) drives ``ojv_lsu`` through models of the core, the VRF, the TLB, the AXI memory and the APB master, and checks every completion, every VRF write and the final memory against a transaction-level reference model written from the Interface specification. All runs use fixed seeds and start from random initial state.
 
 ``make test`` runs the unit testbenches and then every line of ``dv/tests/list.txt``. It then builds the top-level testbench a second time with the synthesis file list (``rtl/ojv_lsu_syn.f``) and the register-file macro models of ``syn/``, in its own build folder, and runs the lines of ``dv/tests/list_macros.txt`` on it (one seed of ``random``). A test named in ``dv/tests/known_issues.txt`` is reported but does not fail the run; when it starts to pass, the run fails until the list is updated. A test named in ``dv/tests/expected_failures.txt`` must stop on a checker error that contains the text given there; it passes only then, and ``make coverage`` leaves it out.
 
@@ -20,7 +20,7 @@ Every top-level test checks, whatever its stimulus:
 - that a byte of a load's group is written twice only by the restore of a trapping indexed load, and only at or above its trap element, where the group must then hold the ``s_disp_vdold`` values;
 - the register contract of vector issue, asserted by the bound checker ``ojv_lsu_chk`` at the dispatch port: no op reads a register that a load in the LSU has yet to write, and no load writes a register that another op in the LSU has yet to read, that another load writes, or that an uncommitted load keeps as its old group;
 - the final memory against the model after the test has drained;
-- a cycle watchdog, so a hang is a failure.
+- a cycle watchdog, so a hang is a failure. While ops are held or wait for dispatch, or a fence is requested, a run fails after 20,000 cycles without a completion, commit or kill. Every held ordered indexed op that has not completed adds one worst-case round trip per field element, because it sends one element at a time. A round trip is the memory model's largest read latency, largest write latency and longest held response, the TLB model's largest latency and 64 cycles.
 
 Tests
 -----
@@ -156,7 +156,7 @@ The reference model decodes every op as the Interface specification does, so str
    * - ``gather_after_held_store``
      - case G11: a committed ``vse64`` whose B is held 120 cycles, then a gather with half its elements on that line; no AR of the line before the B, and the gather returns the stored data
    * - ``ref_model_list``
-     - the reference model alone, against cases worked by hand: decode and register counts, strided, segment and indexed addresses (zero extension, wrap), fault binding to a segment, a trimmed fault-only-first segment load, the restore rule of a trapping indexed load, and the owed values of a byte that three scatter elements write; it passes today
+     - the reference model alone, against cases whose expected values are written out in the test: decode and register counts, strided, segment and indexed addresses (zero extension, wrap), fault binding to a segment, a trimmed fault-only-first segment load, the restore rule of a trapping indexed load, and the owed values of a byte that three scatter elements write; it passes today
    * - ``contract_violation_expected``, ``contract_war_expected``
      - expected failures: a gather uses as its index a group that a load in flight still writes, and a load overwrites a group an older store has not read yet; each must stop on the register-contract checker (R1)
 
