@@ -34,7 +34,7 @@ First review
      - A store trapped at element 0, or with an all-zero mask, sends no write and so gets no B. It kept its op-table entry and slots and later loads hung.
      - deadlock
      - A store leaves the op table when its perform pass has ended and it has no write in flight, and its slots are freed at pass end at the latest.
-     - top-level test ``store_nothing`` (stores trapped at their first element and all-masked stores, each followed by a load and a store to the same bytes); the scatter form ``scatter_nothing`` likewise
+     - top-level test ``store_nothing`` (stores trapped at their first element and all-masked stores, each followed by a load from a random address and a store to the same base), and its scatter form ``scatter_nothing``, where each such scatter is followed by a gather of the same bytes and a strided store
    * - R5
      - An LMUL-8 ``vle64`` stream at base 64m + 8 took two VRF writes per line; ``vse64`` at that base held op k+1's first line for op k's B on the shared line.
      - target missed
@@ -44,12 +44,12 @@ First review
      - ``vluxei64`` at LMUL 1 paid the two-cycle VRF read and the scheduling per op: 2.0 elements per cycle against 2.5.
      - target missed
      - ord names the next op during the current pass and the AGU prefetches its mask and first index register.
-     - ``perf_gather_8in2_lmul1``, ``perf_gather_8in2_lmul1_masked``, ``perf_gather_8in2_lmul8``, ``perf_gather_8in2_lmul8_masked``, passing (2.55 elements per cycle); the element engine's unit testbench measures short gathers back to back at the piece stream
+     - ``perf_gather_8in2_lmul1``, ``perf_gather_8in2_lmul1_masked``, ``perf_gather_8in2_lmul8``, ``perf_gather_8in2_lmul8_masked``, passing (2.55 elements per cycle); the agu_elem unit test ``run_short`` measures short gathers back to back at the piece stream
    * - R7
      - A kill in the same cycle as the killed op's last beat: the beat was queued, missed the one-cycle kill and was applied after the tag was reused. A late beat after a watchdog timeout did the same. A kill also needed 64 reads of a one-port RAM.
      - data corruption
      - Per-ID tag and discard bit in flops. A kill sets the discard bit of every unfreed ID of a killed tag, including an AR waiting for ARREADY, and wb gates writes and counts on it.
-     - rtrk unit test (kill in the cycle of the last beat); top-level tests ``kill_last_beat``, ``kill_inflight`` and ``kill_arready_low``, and the gather form ``kill_last_beat_reuse``; the timeout case in the rtrk unit test (timeout, late beat, kill in between) and ``read_timeout``
+     - rtrk unit tests ``kill_with_last_beat`` and ``kill_waiting_ar``; top-level tests ``kill_last_beat``, ``kill_inflight`` and ``kill_arready_low``, and the gather form ``kill_last_beat_reuse``; the rtrk unit test ``timeout_late_beat`` (timeout, late beat, and a kill in between) and ``read_timeout``
    * - R8
      - A load fills the page cache for a read-only page, and a younger store hits that entry and writes without a permission check.
      - data corruption
@@ -102,7 +102,7 @@ Second review
      - A read timeout's error entry waits behind a long wb job while the late beat frees the ID; a new load reuses the ID and gets the false fault, and the timed-out load never completes.
      - hang and wrong trap
      - A timed-out flag separate from the discard bit. The ID is freed only when its late beat has arrived and wb has consumed the error entry, and the error entry counts the line as returned.
-     - rtrk unit test (a timeout storm whose late beats meet their pending timeout entries, random traffic with half the reads timed out), the rtrk checker assertion ``a_timed_free``, ``read_timeout``
+     - the rtrk unit test ``timeout_storm``, whose late beats meet their pending timeout entries, and the rtrk testbench's random traffic with about half the reads timed out; the rtrk checker assertion ``a_timed_free`` in that testbench and in every top-level run. No top-level test sets up the case (Test plan, Not driven at the top level).
 
 Protocol model
 --------------
@@ -169,8 +169,8 @@ Later changes
    * - L1
      - A contiguous store returns its whole slot reservation at the first slot read of its perform pass, and each slot is free once read, so the next store is admitted and captures while the previous one performs. Cases worked through: the performing store traps and reads fewer slots (the rest are freed at its pass end); a killed store (never in a perform pass, so never released early); the next store's capture waiting for physical slots while the performing store's reads go on (the read port and the perform pass never wait for capture, so no deadlock); a misaligned store, whose slot is held in the carry register after its one read.
      - none
-     - adopted; the LMUL-8 ``vse64`` stream went from 0.809 to 0.961 lines per cycle
-     - ``perf_vse64_aligned``, ``perf_vse64_misaligned``, the st unit testbench and its slot-conservation assertion, the random tests
+     - adopted; the LMUL-8 ``vse64`` stream went from 0.809 to 0.961 lines per cycle at the time of the change
+     - ``perf_vse64_aligned``, ``perf_vse64_misaligned``, the st unit test ``run_batch`` with the st checker's slot assertions ``a_slots_conserved`` and ``a_slot_count``, the random tests
    * - L2
      - A load whose page check faults gets no range for that page. Case: a younger load overlaps an older store only on a page that faults for the load. Its pass takes that page's fault from the check and never translates the page again (L3), so no byte of that page is read.
      - none
@@ -185,7 +185,7 @@ Later changes
      - Strided, indexed and segment lines carry a list of up to eight pieces (line offset, length, register, register byte, element) instead of a rotation, and unordered indexed ops merge across a window of eight elements with up to four open lines. Cases worked through: a field element that crosses a line is two pieces in two items, and a fault on either binds to its element because items leave in order of their lowest element; a window whose fifth line closes the oldest open one; a dense line (``vlse8`` with stride 1, or an ``nf`` = 8 segment of bytes) that holds more than eight pieces, which is read once per eight pieces; a duplicate index in one item, where the later piece is the higher element; a kill and an abort in mid-window, where open lines hold only elements above the fault.
      - performance only (a dense line is read up to eight times)
      - adopted; the plan's strided-run descriptor is not built, so dense strided and segment lines cost more reads than the plan assumed, with no target affected
-     - the coal and agu_elem unit testbenches against reference splitters and coalescers written from the unit interfaces, ``strided_load``, ``segment_load``, ``seg8_vstart``, ``indexed_load``, ``random_gather``
+     - the coal unit test ``run_phase`` and the agu_elem unit test ``run_passes``, which check against reference splitters and coalescers written from the unit interfaces; ``strided_load``, ``segment_load``, ``seg8_vstart``, ``indexed_load``, ``random_gather``
    * - L5
      - The completion arbiter filters offers by the registered kill only, and the output register is suppressed in the kill cycle by a cover set that ``disp`` registers for the picked completion. Case: a completion is granted in the cycle its tag is killed; it reaches the output register and is suppressed there one cycle later by ``kill_mask``, and its source has already dropped it, so it is never seen. Case: a tag older than the output completion is committed in the pick cycle and killed in the next; the core never kills a committed tag, so the cover bit is never used.
      - none
@@ -195,7 +195,7 @@ Later changes
      - ``m_cpl_valid`` is driven by the output register alone, so the kill filter of L5 no longer reaches the port in the kill cycle. That path, ``s_kill_tag`` through one lookup to ``m_cpl_valid``, kept only the 40% of the period left between the two port delays. A completion in the register when its tag, or an older one, is killed is presented and discarded by the core, the same window the core already has for the VRF write of a removed load. A pick killed in its own cycle is kept out of the register by ``kill_now``. Case: a completion granted in cycle N for tag 7 while the core kills tag 5 (older) in N; ``kill_now`` has tag 7, so nothing is presented in N + 1, when the core may already have dispatched tag 7 again. Case: tag 7 presented in N while tag 5 is killed in N; the core drops it, and the message model with completions allowed in the kill window still finds every op completed at most once and committed only when not killed.
      - none (interface change)
      - adopted; the core and the port checker ``ojv_lsu_chk`` accept a completion in the kill cycle and reject one after it
-     - ``kill_meets_completion``, ``random_kills``, ``perf_kill_64_reads``, ``perf_kill_64_reads_gather``; the port-to-port check of ``make synth``, which finds no path on the full netlist of this release; the ``once`` proof of ``make formal``, which failed at cycle 6 on the filter this row replaced (a kill of a tag reused in its commit cycle suppressed an older op's completion for good, doc/formal.rst) and passes since
+     - ``kill_meets_completion``, ``random_kills``, ``perf_kill_64_reads``, ``perf_kill_64_reads_gather``; the port-to-port check of ``make synth``, which finds no path on the full netlist of this release; the ``once`` proof of ``make formal``, which failed at cycle 6 on the filter this row replaced (a kill of a tag reused in its commit cycle suppressed an older op's completion for good, Formal proofs, A fault found by ``once``) and passes since
    * - L7
      - The TLB request no longer takes a credit back in the cycle of its reply, because that made ``s_tlb_valid`` reach ``m_tlb_valid`` in the same cycle. This reverses the fix of R9. Case: a TLB that answers in 2 cycles (the target runs) has at most three requests out, so four credits still allow one request per cycle. Case: a TLB that answers in 4 cycles gets at most four requests per five cycles.
      - target missed (minor), only with a TLB slower than 3 cycles
@@ -205,12 +205,12 @@ Later changes
      - A pass taken by the element engine gets the lowest read ID that no setup entry, read in flight, stride preparation or walker pass holds, instead of the next value of a 3-bit counter. Failing case, found by ``random_scatter`` with seeds 527, 567 and 682: the perform pass of a committed list store waits in a setup entry while the walker spends thousands of cycles (about 3,700 in seed 527) on an ordered scatter whose writes go out one at a time. Younger stores are taken for their check passes and killed behind it, and the eighth take after it gets its ID again. The newer pass's mask and index landings and its stride preparation then write the waiting entry too, so the waiting store walks with another op's indices, mask or stride and writes its data to wrong bytes of the frames its own check found. Seed 527 took ID 4 again in cycle 28405, its index landing overwrote the waiting scatter's index register in cycle 28409, and the first wrong AW left in cycle 31216. In seed 567 the preparation overwrote a waiting strided store's triple stride, so every fourth element went astray. Cases worked through: the read of an entry killed before it lands (its ID stays held until the landing has passed), a walker read in flight when the walker loads its next pass, the preparation of an entry killed in the cycle after its take, and the fill generator's ID, which can only hold back the last beat of a pass with the same ID, never release it early.
      - data corruption
      - adopted; at most six IDs are held when a pass is taken, so one of the eight is always free
-     - ``scatter_waits_through_kills`` and ``random_scatter`` with seeds 527, 567 and 682, which failed before the change; the AGU checker assertions ``a_setup_id_distinct`` and ``a_setup_landing_owned`` in every top-level run, and their unbounded proofs ``setup_distinct`` and ``setup_landing`` in ``make formal``, which fail at cycle 10 on the RTL before the change (doc/formal.rst)
+     - ``scatter_waits_through_kills`` and ``random_scatter`` with seeds 527, 567 and 682, which failed before the change; the AGU checker assertions ``a_setup_id_distinct`` and ``a_setup_landing_owned`` in every top-level run, and their unbounded proofs ``setup_distinct`` and ``setup_landing`` in ``make formal``. On the RTL before the change the bounded tasks ``setup_distinct_bmc`` and ``setup_landing_bmc`` fail at step 10, and the unbounded proofs fail with pdr traces of 19 and 22 steps (Formal proofs, Setup results).
 
 Error handling
 --------------
 
-The SECDED, watchdog and error-log rules were worked through against the requirements and the write model (doc/protocol_model.rst, write model) before their RTL was written.
+The SECDED, watchdog and error-log rules were worked through against the requirements and the write model (Protocol models, Write model) before their RTL was written.
 
 .. list-table::
    :header-rows: 1
@@ -250,4 +250,4 @@ The SECDED, watchdog and error-log rules were worked through against the require
      - A double-bit error in a scatter's index image is found in its perform pass, after commit, although the check pass read the same image before commit.
      - imprecise where a precise trap was possible
      - The check pass traps with cause 19 at the lowest poisoned element; a perform pass drops poisoned elements and logs cause 5.
-     - ``ecc_oi_scatter``, ``ecc_oi_mask``, the agu_elem unit testbench
+     - ``ecc_oi_scatter``, ``ecc_oi_mask``, the agu_elem unit tests ``run_poison_directed`` and ``run_passes``, whose store passes get bad image granules at random
