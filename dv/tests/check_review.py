@@ -7,6 +7,50 @@ from pathlib import Path
 REVIEW = Path("doc/design_review.rst")
 
 
+# A unit testbench runs its tests as a sequence of task calls in an initial
+# block. A task counts as a test when an initial block calls it, no other task
+# or always block calls it, and it lets simulation time pass (a clock edge, a
+# wait or a delay, itself or through the tasks it calls). That leaves out
+# helpers such as fail, check, drain and wait_cycles, which the tests call too,
+# and final_checks, which only checks what ran.
+BLOCK = re.compile(r"^\s*(task|function|initial|always\w*|final|endtask|endfunction|endmodule)\b(.*)$", re.M)
+TIMED = re.compile(r"@\s*[(\w]|\bwait\s*\(|#\s*\d")
+
+
+def unit_tests(text):
+    text = re.sub(r"//[^\n]*|/\*.*?\*/", "", text, flags=re.S)
+    text = re.sub(r'"(?:[^"\\\n]|\\.)*"', '""', text)
+    bodies = {}
+    processes = []
+    marks = list(BLOCK.finditer(text)) + [None]
+    for mark, following in zip(marks, marks[1:]):
+        body = text[mark.end():following.start() if following else len(text)]
+        if mark.group(1) == "task":
+            name = re.match(r"\s*(?:automatic\s+)?(\w+)", mark.group(2))
+            if name:
+                bodies[name.group(1)] = body
+        elif mark.group(1) == "initial" or mark.group(1).startswith("always"):
+            processes.append((mark.group(1), body))
+
+    def calls(body):
+        return {task for task in bodies if re.search(rf"\b{task}\s*[(;]", body)}
+
+    called_by_initial = set()
+    called_elsewhere = set()
+    for kind, body in processes:
+        (called_by_initial if kind == "initial" else called_elsewhere).update(calls(body))
+    for task, body in bodies.items():
+        called_elsewhere.update(calls(body) - {task})
+
+    timed = {task for task, body in bodies.items() if TIMED.search(body)}
+    grown = True
+    while grown:
+        more = {task for task, body in bodies.items() if calls(body) & timed} - timed
+        timed |= more
+        grown = bool(more)
+    return sorted((called_by_initial - called_elsewhere) & timed)
+
+
 def known_names():
     names = {}
     for line in Path("dv/tests/list.txt").read_text().splitlines():
@@ -23,7 +67,7 @@ def known_names():
             if line.strip() and not line.startswith("#"):
                 names.setdefault(line.split()[0], "proof")
     for path in Path("dv/unit").glob("*/*.sv"):
-        for task in re.findall(r"^\s*task automatic (\w+)\s*\(", path.read_text(), re.M):
+        for task in unit_tests(path.read_text()):
             names.setdefault(task, "unit test")
     for path in Path("dv/chk").glob("*.sv"):
         text = path.read_text()
