@@ -34,7 +34,7 @@ elab:
 	mkdir -p $(BUILD)/elab
 	$(YOSYS) -q -l $(BUILD)/elab/elab.log -s syn/elab.ys
 
-test: test-review test-unit test-top cosim
+test: test-review test-unit test-top cosim gate-rtl
 
 # Every test or run that the design review cites must exist
 test-review:

@@ -227,16 +227,141 @@ In the fourth run the worst paths run from the op record of an ``ojv_ord`` entry
 Netlist simulation
 ------------------
 
-``make netlist`` runs the netlist of the last ``make synth`` (``build/synth/flow/results/asap7/ojv_lsu/base/1_2_yosys.v``) in two simulators, with the ASAP7 cell models of the flow (the ``*RVT*.v`` files and ``empty.v`` in ``platforms/asap7/verilog/stdcell`` of ``FLOW_HOME``) and the register-file models ``syn/fakeregfile_64x64.v`` and ``syn/fakeregfile_128x64.v``. It fails when the netlist or the cell models are missing. It is not part of ``make ci``.
+``make netlist`` runs the netlist of the last ``make synth`` (``build/synth/flow/results/asap7/ojv_lsu/base/1_2_yosys.v``, or the file that ``NETLIST`` names) in Icarus Verilog 13, with the ASAP7 cell models of the flow (the ``*RVT*.v`` files and ``empty.v`` in ``platforms/asap7/verilog/stdcell`` of ``FLOW_HOME``) and the register-file models ``syn/fakeregfile_64x64.v`` and ``syn/fakeregfile_128x64.v``. Every flop of the netlist starts at X and nothing has an initial value. The target fails when the netlist or the cell models are missing. It is not part of ``make ci``.
 
-* ``make netlist-test`` builds the top-level testbench on the netlist with Verilator (``dv/run_tests.sh --netlist``) and runs the tests of ``dv/tests/list_netlist.txt``, which holds ``store_load`` with seed 1 (96 unit-stride stores and loads, 3 s on the RTL). The flat netlist keeps the port names of ``ojv_lsu`` and hardly any internal name, so the build defines ``OJV_NETLIST`` and binds only the port assertions of ``ojv_lsu_chk``: the register contract of vector issue and the completion checks (a completion only for a held tag, and only once). Its assertions on the kill broadcast, the hand-off from ``ojv_disp`` and the completion offers of ``ojv_ord`` and ``ojv_wb`` are left out, and so are the unit checkers. The build also defines ``OJV_SYNTH_MACROS`` like the macro build, so the error-injection tests, which reach into the behavioural RAMs, cannot run on it. The C++ is compiled without optimisation, and each test may run for an hour.
-* ``make netlist-reset`` compiles ``dv/tb/ojv_tb_gate_reset.sv`` with the netlist in Icarus Verilog. Every flop of the netlist starts at X and nothing has an initial value. The testbench holds every input at a known value, keeps ``rst_n`` low for four cycles and then releases it. In each of the 64 cycles from the first cycle after reset it samples the 16 control outputs just before the clock edge and fails on any X or Z: ``s_disp_ready``, ``s_fence_ready``, ``m_cpl_valid``, ``m_cpl_vl_valid``, ``m_vrfa_valid``, ``m_vrfb_valid``, ``m_vrfw_valid``, ``m_tlb_valid``, ``m_axi_arvalid``, ``m_axi_rready``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready``, ``s_apb_pready``, ``s_apb_pslverr`` and ``irq``.
+* ``make netlist-test`` builds the directed testbench ``dv/tb/ojv_tb_gate_test.sv`` (below) with the netlist and runs it twice on that build: as it is, where it must print ``PASS gate_test``, and with ``+corrupt``, where it must print ``FAIL gate_test``.
+* ``make netlist-reset`` compiles ``dv/tb/ojv_tb_gate_reset.sv`` with the netlist. The testbench holds every input at a known value, keeps ``rst_n`` low for four cycles and then releases it. In each of the 64 cycles from the first cycle after reset it samples the 16 control outputs just before the clock edge and fails on any X or Z: ``s_disp_ready``, ``s_fence_ready``, ``m_cpl_valid``, ``m_cpl_vl_valid``, ``m_vrfa_valid``, ``m_vrfb_valid``, ``m_vrfw_valid``, ``m_tlb_valid``, ``m_axi_arvalid``, ``m_axi_rready``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready``, ``s_apb_pready``, ``s_apb_pslverr`` and ``irq``.
 
-Both steps print their build and run times. The Icarus build, the Icarus run and the whole Verilator step (build and test) each fail after ``NETLIST_TIMEOUT`` (14,400 s).
+Both steps keep their build and run logs in ``build/netlist/test`` and ``build/netlist/reset`` and print their build and run times. Each Icarus build and each run fails after ``NETLIST_TIMEOUT`` (14,400 s).
 
-The cell models were tried in both simulators on a small netlist of a ``DFFHQNx1_ASAP7_75t_R`` and an inverter. The flip-flops are built from UDP tables with ``$setuphold`` delayed nets. Verilator 5.052 accepts the tables and the delayed nets, and over 200 random cycles the flop matched a behavioural flop. It ignores the specify blocks (warning ``SPECIFYIGN``, waived in the netlist build) and needs ``--timescale 1ns/1ps``, because the cell files set a timescale and the netlist and testbench do not. The flow's ``dff.v``, written as a Verilator workaround for the UDPs, is therefore not needed and is not read, since it defines the same modules as the sequential file. Icarus Verilog 13 compiles all five files with messages that ``ifnone`` with an edge-sensitive path is not supported and builds the delayed nets, and the same 200 cycles matched. The whole testbench also passed a lint run in the netlist build's configuration, with the RTL in place of the netlist, and ``ojv_tb_gate_reset.sv`` passed on the RTL in Icarus (22 s). With the RTL in place of the netlist, the netlist build with the port assertions only was built in 272 s and passed ``store_load``.
+Gate-level test
+~~~~~~~~~~~~~~~
 
-``make netlist`` was run on the netlist of the eighth ``make synth`` run (commit 4f2c47e, 513,439 cells), with both steps started together under ``nice`` on a machine with a load average of about 20.
+The top-level testbench of ``make test`` does not run on the netlist. It needs Verilator, for its classes and its reference model, and Verilator 5.052 does not build a netlist of this size: its module inliner counts the instances of a cell type once for every instance, so its work grows with the square of counts such as the 89,301 ``AO21x1``, and a build was still inlining after 74 minutes. With the cells kept out of inlining, the build stalled in scope creation instead. We therefore test the netlist with a small testbench of its own, in plain SystemVerilog that Icarus compiles (no classes, no SVA, no DPI). It instantiates ``ojv_lsu`` by its ports exactly as the reset testbench does, so the same file runs on the RTL. ``make gate-rtl`` builds it on the RTL of ``rtl/ojv_lsu_syn.f`` with the register-file models and runs it with and without ``+corrupt``, and ``make test`` includes that target, so the testbench stays correct between netlist runs.
+
+The models sample the outputs and drive the inputs at the falling edge of the clock. A model therefore answers in the cycle in which it sees a request, and the design takes the answer at the next rising edge. No output of ``ojv_lsu`` depends on an input of the same cycle (other than ``rst_n``), so this is free of races on the RTL and on a zero-delay netlist alike. The random choices come from ``$random`` with seed 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Model
+     - Behaviour
+   * - VRF
+     - 128 registers of random data, with the mask pattern ``0xC3A596F03C5A69E1`` repeated in ``p2``. Ports A and B return the register exactly two cycles after the request. The write port applies its byte enables, and a write to a register that no accepted load owns fails the test.
+   * - TLB
+     - replies in request order, 2 to 4 cycles after the request. The two pages at VA 0x4000_0000 map to PA 0x123_0000 and 0x123_1000 with every permission, and every other page is a page fault. A fifth request without a reply fails the test.
+   * - AXI
+     - 8 KiB of random bytes at PA 0x123_0000. ``arready``, ``awready`` and ``wready`` are high in three cycles of four at random. Each AR gets one R beat 1 to 8 cycles later, and among the beats that are due one is picked from a random ID onward, so beats return out of order. AW and W are paired in order, and each write gets one B 1 to 8 cycles later. Memory takes the write with its B, so a read that overtakes a write it depends on sees the old bytes.
+   * - Core
+     - dispatches the program in order, with the op's index as its tag, commits the oldest op from the cycle after its completion, and raises ``s_fence_valid`` once every op has committed.
+   * - APB
+     - writes 7 to ``IRQ_ENABLE`` and reads back ``ID`` (0x4F4A5610) and ``IRQ_ENABLE`` after reset, and reads ``IRQ_STATUS`` (0) after the fence.
+
+The program has 16 ops with SEW equal to EEW. Offsets are from VA 0x4000_0000, so offset 0xFC0 lies 64 bytes below the page boundary.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 32 12 8 40
+
+   * - Tag
+     - Op
+     - Offset
+     - vl
+     - Purpose
+   * - 0
+     - ``vle64.v``
+     - 0x000
+     - 8
+     - older load of line 0, which must not see tag 1
+   * - 1
+     - ``vse8.v``
+     - 0x000
+     - 64
+     - one whole line
+   * - 2
+     - ``vle8.v``
+     - 0x000
+     - 64
+     - the same bytes after the store
+   * - 3
+     - ``vse32.v``, LMUL 2
+     - 0x0A4
+     - 25
+     - misaligned base, three lines
+   * - 4
+     - ``vle16.v``, LMUL 2
+     - 0x090
+     - 60
+     - covers tag 3, partial last line
+   * - 5
+     - ``vse16.v``, masked
+     - 0x0B0
+     - 32
+     - overlaps tag 3
+   * - 6
+     - ``vle64.v``
+     - 0x0A8
+     - 7
+     - overlaps tags 3 and 5
+   * - 7
+     - ``vse64.v``, LMUL 2
+     - 0xFD8
+     - 11
+     - crosses the page boundary
+   * - 8
+     - ``vle32.v``, LMUL 2, masked
+     - 0xFC0
+     - 30
+     - crosses the page boundary, overlaps tag 7
+   * - 9
+     - ``vlse32.v``, stride 20
+     - 0x0A0
+     - 12
+     - strided over tags 3 and 5
+   * - 10
+     - ``vse8.v``
+     - 0x013
+     - 40
+     - line 0 again
+   * - 11
+     - ``vle64.v``
+     - 0x008
+     - 8
+     - lines 0 and 1
+   * - 12
+     - ``vsse64.v``, stride 72, masked
+     - 0x300
+     - 6
+     - elements 0 and 5 active
+   * - 13
+     - ``vle8.v``, LMUL 4
+     - 0x2F0
+     - 200
+     - over tag 12, partial last line
+   * - 14
+     - ``vle32.v``
+     - 0x1800
+     - 16
+     - away from every store
+   * - 15
+     - ``vle32ff.v``
+     - 0x1FD8
+     - 16
+     - elements 10 and up on the faulting page, so vl is trimmed to 10
+
+Before reset the testbench plays the program in order on its own copies of the registers and the memory, which gives the expected memory image and the expected value of every register byte. Every completion must carry a tag that was accepted and has not completed yet, no trap, ``vstart`` 0 and no vl, except for tag 15, which must carry vl 10. At a load's completion, every byte of its active elements must be in the VRF. After the fence, every op must have completed, no read, write or TLB request may be left, every byte of the memory must match the expected image, and every byte of the 128 registers must match, except the bytes of tag 15 at and above element 10, which the specification leaves free. In every cycle the 16 control outputs of the reset testbench must be known, ``irq`` must be low, and the fields of every valid output must be known. A watchdog fails the test at cycle 3,000 after reset, and a progress line is printed every 100 cycles. The first wrong value ends the run with ``FAIL gate_test:``, the cycle, the value and the value expected.
+
+``+corrupt`` inverts byte 5 of the first R beat of the region's first line, which tag 0 then reports at its completion (``FAIL gate_test: cycle 28: tag 0 vle64.v vl 8 base 0000000040000000 completed with p17 byte 5 = c3, expected 3c`` on the RTL).
+
+On the RTL the test takes 408 cycles after reset, with 21 ARs and 11 AWs. ``make gate-rtl`` took 7 s to build, 11 s for the run and 1 s for the ``+corrupt`` run, 22 s of wall time in all, on the 8-core machine at a load average of about 16, and Icarus stayed under 45 MB. We also ran copies of the testbench with one model broken at a time, and each one failed: a flipped bit in one W beat, a strobed byte that memory does not take, port B data with one bit flipped, port A or port B data one cycle early, the mask inverted in the testbench's own copy, a wrong translation, read data taken from the final memory image, a trim to vl 11 expected, one VRF write byte dropped, a byte of a finished load's register flipped, the data of a write to a line that no load reads inverted, and a commit that never comes (the watchdog). None of these copies is kept. One check is not reached: the design never had more than three TLB requests outstanding in this test, because the three pages stay in its page cache, so the credit limit of four was not tested here.
+
+The cell models were tried in Icarus Verilog 13 on a small netlist of a ``DFFHQNx1_ASAP7_75t_R`` and an inverter. The flip-flops are built from UDP tables with ``$setuphold`` delayed nets. Icarus compiles all five files with messages that ``ifnone`` with an edge-sensitive path is not supported, builds the delayed nets, and over 200 random cycles the flop matched a behavioural flop. ``ojv_tb_gate_reset.sv`` passed on the RTL in Icarus (22 s).
+
+Results
+~~~~~~~
+
+``make netlist-reset`` was run on the netlist of the eighth ``make synth`` run (commit 4f2c47e, 513,439 cells) under ``nice`` on a machine with a load average of about 20. ``make netlist-test`` in its present form has not been run on a full netlist yet.
 
 .. list-table::
    :header-rows: 1
@@ -249,14 +374,8 @@ The cell models were tried in both simulators on a small netlist of a ``DFFHQNx1
      - passed, 16 control outputs known in each of the 64 cycles after reset
      - 10 min (Icarus build 292 s, run 313 s)
      - 5.1 GB
-   * - ``make netlist-test``
-     - not finished, the Verilator build was still in module inlining
-     - stopped after 74 min
-     - 5.2 GB until stopped
 
 A copy of the reset testbench that also printed data outputs showed that the netlist really starts at X. Before the first clock edge ``s_apb_pslverr`` and ``m_cpl_tag`` were X, and after reset ``m_axi_wdata`` and ``m_vrfw_data``, which have no reset, were still X while every control output was known.
-
-The Verilator build does not scale to this netlist. Verilator 5.052 decides for each instance whether to inline it and counts the instances of its module every time, so the work grows with the square of the instance count of each cell type. The netlist has 89,301 ``AO21x1``, 60,696 flip-flops and 57,052 ``BUFx2``, among others. A test netlist of 10,000 ``AO21x1`` and nothing else spent 86 s in that step (268 s in Verilator in all), which puts the full netlist at about six hours of CPU time for inlining alone, past ``NETLIST_TIMEOUT``. A build with the cells marked ``no_inline`` in a Verilator configuration file got past inlining but then spent its time in a loop of scope creation, and was stopped after 13 minutes. So ``make netlist-test`` cannot finish on the full netlist, and the netlist has not yet passed a top-level test. One way around both loops is to flatten the netlist with the cells' Liberty functions in Yosys, so that Verilator reads one module of plain gates and flops. Yosys did that in 11 minutes at a peak of 6.2 GB (574,642 AND, 332,937 OR, 188,422 NOT and 60,696 flops, plus the 41 macros), but the Verilator build of the testbench on the result passed 10 GB within 5 minutes, before it had written any C++, and was stopped because the machine ran short of memory. That route also replaces the platform's Verilog cell models with the Liberty view, and it is not in ``make netlist``.
 
 Layout size
 -----------

@@ -5,7 +5,9 @@ The block is verified at three levels. Bound checkers (``dv/chk/``) carry concur
 
 ``make test`` runs the unit testbenches and then every line of ``dv/tests/list.txt``. It then builds the top-level testbench a second time with the synthesis file list (``rtl/ojv_lsu_syn.f``) and the register-file macro models of ``syn/``, in its own build folder, and runs the lines of ``dv/tests/list_macros.txt`` on it (one seed of ``random``). A test named in ``dv/tests/known_issues.txt`` is reported but does not fail the run; when it starts to pass, the run fails until the list is updated. A test named in ``dv/tests/expected_failures.txt`` must stop on a checker error that contains the text given there; it passes only then, and ``make coverage`` leaves it out.
 
-Last, ``make test`` runs ``make cosim``, which replays three fault-free programs logged by QEMU on the top-level testbench as the tests ``cosim_unit``, ``cosim_strided`` and ``cosim_indexed`` (see Co-simulation with an instruction-set simulator). Their traces are built in ``build/cosim``, so they are not lines of ``dv/tests/list.txt``.
+``make test`` then runs ``make cosim``, which replays three fault-free programs logged by QEMU on the top-level testbench as the tests ``cosim_unit``, ``cosim_strided`` and ``cosim_indexed`` (see Co-simulation with an instruction-set simulator). Their traces are built in ``build/cosim``, so they are not lines of ``dv/tests/list.txt``.
+
+Last, ``make test`` runs ``make gate-rtl``. It builds ``dv/tb/ojv_tb_gate_test.sv``, the directed testbench that ``make netlist-test`` runs on the synthesized netlist, with the RTL of the synthesis file list and the register-file models in Icarus Verilog. It runs it twice: once as it is, where it must pass, and once with ``+corrupt``, where it must fail (see Synthesis, Netlist simulation). Running it on every commit keeps that testbench correct between the rare netlist runs.
 
 Top-level checks
 ----------------
@@ -237,7 +239,7 @@ The last eight measure known weaknesses and pass on correct data whatever their 
 
 Seeds 101 to 130 of ``random``, ``random_faults``, ``random_kills`` and ``reset_traffic`` were run once outside CI, and all 120 runs passed.
 
-``make soak`` runs more seeds outside CI. It takes the tests of ``dv/tests/list.txt`` whose ops come from the random op generators of the testbench, so that the seed chooses the ops and not only a base or a length (``dv/soak.sh`` lists the thirteen), and runs each on 100 consecutive seeds from ``SOAK_SEED`` (1000 unless set, and ``SOAK_COUNT`` changes the number). It stops before the build if a name is not a test, or if one of those seeds is run for that test by ``dv/tests/list.txt``, ``list_macros.txt``, ``list_netlist.txt`` or the mutant table, so the seeds are always new. ``dv/run_tests.sh`` runs the list with ``JOBS`` runs at a time (``nproc`` unless set) and counts known issues as ``make test`` does: a failing run of a test in ``dv/tests/known_issues.txt`` does not fail the target, but such a test that passes on every seed does. The logs of failing runs are kept in ``build/soak/logs``.
+``make soak`` runs more seeds outside CI. It takes the tests of ``dv/tests/list.txt`` whose ops come from the random op generators of the testbench, so that the seed chooses the ops and not only a base or a length (``dv/soak.sh`` lists the thirteen), and runs each on 100 consecutive seeds from ``SOAK_SEED`` (1000 unless set, and ``SOAK_COUNT`` changes the number). It stops before the build if a name is not a test, or if one of those seeds is run for that test by ``dv/tests/list.txt`` or ``list_macros.txt`` or by the mutant table, so the seeds are always new. ``dv/run_tests.sh`` runs the list with ``JOBS`` runs at a time (``nproc`` unless set) and counts known issues as ``make test`` does: a failing run of a test in ``dv/tests/known_issues.txt`` does not fail the target, but such a test that passes on every seed does. The logs of failing runs are kept in ``build/soak/logs``.
 
 Unit testbenches: ``dv/unit/agu`` (line walk, fills, active bytes, abort, kill, back-to-back throughput, and mask images of masked stores with bad granules, whose elements must be dropped and whose reads must each raise one error report), ``dv/unit/agu_elem`` (the element engine against a piece model written from the unit interfaces: random strided, indexed and segment passes with vstart, masks, zero, negative and wrapping strides and elements split across lines, with port-A grants, piece-stream backpressure and fill-generator delays at random, aborts and kills in mid-pass, exactly one last beat per pass and never while its fills are pending, back-to-back ``vluxei64`` at LMUL 1 at the piece stream, and check and perform passes of list stores read from a model of st's image port with bad granules at random: the lowest poisoned element reported once per check pass, poisoned elements dropped, each image read at most once per pass and one error report per bad perform-pass read; directed cases for a mask granule, an index granule, a bad index of a masked-off element, the lower of two poisons and a bad granule that no element uses), ``dv/unit/rtrk`` (ID lifecycle under out-of-order beats, kills and ARREADY backpressure, including a kill in the cycle of the last beat; ordered reads one at a time, also when the earlier one is killed; descriptors with piece lists; list lines through rtrk and wb together with agnostic fills, read errors, destination restores, kills and tag reuse; the read watchdog: a timeout and its late beat, a kill in between, an ordered read that times out and still holds the next ordered line, a storm of timeouts whose late beats meet their pending timeout entries, and random traffic with half the reads timed out, each against the limit's bound; slot errors: every slot decodes clean, single flipped bits in the slots of list lines are corrected and counted one by one, double flips trap with cause 19 at the lowest element with a byte in the bad granule and are reported, and the trap element and kept bytes of 20,000 random contiguous and list lines against a byte by byte model), ``dv/unit/st`` (capture of up to nine images, assembly, strobes, the overlap hold, kills during capture, store throughput, and list stores: lines whose pieces come from several registers, bytes written by two pieces where the later must win, split elements, and ordered writes with slow B responses that the next ordered AW must wait for; single- and double-bit errors planted in the RAM models of the slots and images after capture, with every corrected granule counted exactly, every line with a strobed bad byte dropped and reported, and bad image granules flagged; and the write watchdog at a 40-cycle limit with some B responses held 150 to 250 cycles on overlapping lines, where every held write must be reported once within the bound, its late B must report nothing even with an error response, and later overlapping writes must wait for it), ``dv/unit/coal`` (the coalescer and the list fill generator against a reference splitter and coalescer: strided, segment and indexed passes with random indices, masks, elements split across lines and kills in mid-pass, every active byte carried exactly once, item order, one last item per pass, fill byte masks, and the 8-in-2 gather rate of the coalescer alone).
 

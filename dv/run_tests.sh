@@ -1,8 +1,7 @@
 #!/usr/bin/env bash
 # Build the top-level testbench once, then run every test of dv/tests/list.txt;
 # with --macros, the synthesis build with the register-file models runs the
-# tests of dv/tests/list_macros.txt instead, and with --netlist the netlist
-# named by NETLIST (ASAP7 cell models in CELL_DIR) runs dv/tests/list_netlist.txt
+# tests of dv/tests/list_macros.txt instead
 set -u
 cd "$(dirname "$0")/.."
 
@@ -13,36 +12,17 @@ checkers=()
 if [ -f dv/chk/ojv_chk.f ]; then
   checkers=(-f dv/chk/ojv_chk.f)
 fi
-waivers=()
-opt_fast=-O1
 
 # The RTL build carries the coverage counters, so make coverage merges these
 # runs instead of running the suite again. The counters split combinational
 # blocks into loops that the plain build does not have (UNOPTFLAT); the
-# synthesis and netlist builds stay plain and still stop on that warning.
+# synthesis build stays plain and still stops on that warning.
 coverage=(--coverage-line --coverage-user -Wno-UNOPTFLAT)
 if [ "${1:-}" = --macros ]; then
   build=build/tb_macros
   default_list=dv/tests/list_macros.txt
   design=(-f rtl/ojv_lsu_syn.f syn/fakeregfile_64x64.v syn/fakeregfile_128x64.v)
   coverage=()
-elif [ "${1:-}" = --netlist ]; then
-  build=build/netlist/test
-  default_list=dv/tests/list_netlist.txt
-  cells=${CELL_DIR:?CELL_DIR must name the ASAP7 cell models}
-  coverage=()
-  design=(+incdir+rtl +define+OJV_SYNTH_MACROS +define+OJV_NETLIST "${NETLIST:?NETLIST must name a netlist}"
-    "$cells"/*RVT*.v "$cells"/empty.v syn/fakeregfile_64x64.v syn/fakeregfile_128x64.v)
-
-  # Only the port assertions of ojv_lsu_chk bind to a flat netlist, because
-  # the other checkers need the units' own signals. The cell models carry
-  # specify blocks, which Verilator ignores, and a timescale, which the
-  # netlist and the testbench lack.
-  checkers=(dv/chk/ojv_lsu_chk.sv)
-  waivers=(-Wno-SPECIFYIGN --timescale 1ns/1ps)
-
-  # Half a million cells take too long to compile with optimisation
-  opt_fast=-O0
 fi
 list=${TEST_LIST:-$default_list}
 jobs=${JOBS:-$(nproc)}
@@ -57,8 +37,8 @@ rm -f "$runs"/logs/*.log "$runs"/logs/*.exit "$runs"/dat/*.dat
 # The test tasks compile into one large coroutine that takes many minutes at
 # the default -Os, so the C++ is built with light optimisation
 if ! verilator --binary --timing --assert -j "$jobs" --x-initial unique --x-assign unique \
-  "${coverage[@]}" -MAKEFLAGS "OPT_FAST=$opt_fast OPT_SLOW=-O0" \
-  --top-module ojv_tb_top -Mdir "$build/obj" -o ojv_tb "${waivers[@]}" \
+  "${coverage[@]}" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
+  --top-module ojv_tb_top -Mdir "$build/obj" -o ojv_tb \
   "${design[@]}" "${checkers[@]}" -Idv/tb \
   dv/tb/ojv_ref_pkg.sv dv/tb/ojv_tb_tlb.sv dv/tb/ojv_tb_axi.sv dv/tb/ojv_tb_apb.sv \
   dv/tb/ojv_tb_top.sv >"$build/build.log" 2>&1; then

@@ -32,7 +32,7 @@ done
 
 # A seed that CI runs for the same test is not fresh. The mutant table names
 # its top-level tests as top:NAME SEED.
-lists=(dv/tests/list.txt dv/tests/list_macros.txt dv/tests/list_netlist.txt)
+lists=(dv/tests/list.txt dv/tests/list_macros.txt)
 for file in "${lists[@]}" dv/mutants/table.tsv; do
   if [ ! -f "$file" ]; then
     echo "soak: $file is missing"

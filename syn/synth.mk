@@ -41,17 +41,18 @@ synth:
 	@grep -q '^synth: port-to-port paths 0$$' $(SYNTH_SUMMARY) || \
 	  { echo "synth: a path from an input to an output, see the report" >&2; exit 1; }
 
-# Gate-level checks of the make synth netlist, outside CI: one top-level test
-# in Verilator and the reset exit from X in Icarus
+# Gate-level checks of the make synth netlist in Icarus, outside CI: one
+# directed top-level test and the reset exit from X
 NETLIST := $(SYNTH_DIR)/flow/results/asap7/ojv_lsu/base/1_2_yosys.v
 CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 CELL_MODELS = $(wildcard $(CELL_DIR)/*RVT*.v) $(CELL_DIR)/empty.v
 NETLIST_DIR := $(BUILD)/netlist
 NETLIST_TIMEOUT ?= 14400
+GATE_RTL_TIMEOUT ?= 600
 IVERILOG ?= iverilog
 VVP ?= vvp
 
-.PHONY: netlist netlist-input netlist-test netlist-reset
+.PHONY: netlist netlist-input netlist-test netlist-reset gate-rtl
 
 netlist: netlist-reset netlist-test
 
@@ -62,9 +63,38 @@ netlist-input:
 	  test -f $(CELL_DIR)/empty.v || \
 	  { echo "netlist: no ASAP7 cell models in $(CELL_DIR)" >&2; exit 1; }
 
+# Build dv/tb/ojv_tb_gate_test.sv on a design in Icarus, run it, and run it
+# again with +corrupt, which flips one byte of one R beat and must fail.
+# Arguments: build folder, design sources, time limit of each step.
+define gate_test
+	mkdir -p $(1)
+	@start=$$(date +%s); \
+	timeout $(3) $(IVERILOG) -g2012 -s ojv_tb_gate_test -I rtl -o $(1)/tb.vvp \
+	  $(2) dv/tb/ojv_tb_gate_test.sv > $(1)/compile.log 2>&1 || \
+	  { tail -n 20 $(1)/compile.log; echo "gate_test: Icarus build failed" >&2; exit 1; }; \
+	built=$$(date +%s); \
+	timeout $(3) $(VVP) -n $(1)/tb.vvp > $(1)/run.log 2>&1; \
+	status=$$?; \
+	ran=$$(date +%s); \
+	timeout $(3) $(VVP) -n $(1)/tb.vvp +corrupt > $(1)/corrupt.log 2>&1; \
+	corrupt_status=$$?; \
+	done=$$(date +%s); \
+	grep -E '^(PASS|FAIL) gate_test' $(1)/run.log || tail -n 20 $(1)/run.log; \
+	grep -E '^(PASS|FAIL) gate_test' $(1)/corrupt.log | sed 's/^/+corrupt: /'; \
+	echo "gate_test: Icarus build $$((built - start)) s, run $$((ran - built)) s, +corrupt run $$((done - ran)) s"; \
+	test $$status -eq 0 && grep -q '^PASS gate_test' $(1)/run.log || \
+	  { echo "gate_test: failed (exit $$status)" >&2; exit 1; }; \
+	test $$corrupt_status -eq 0 && grep -q '^FAIL gate_test' $(1)/corrupt.log && \
+	  ! grep -q '^PASS gate_test' $(1)/corrupt.log || \
+	  { echo "gate_test: the +corrupt run did not fail (exit $$corrupt_status)" >&2; exit 1; }
+endef
+
 netlist-test: netlist-input
-	NETLIST=$(NETLIST) CELL_DIR=$(CELL_DIR) JOBS=2 TEST_TIMEOUT=3600 \
-	  timeout $(NETLIST_TIMEOUT) bash dv/run_tests.sh --netlist
+	$(call gate_test,$(NETLIST_DIR)/test,$(NETLIST) $(CELL_MODELS) $(MACRO_MODELS),$(NETLIST_TIMEOUT))
+
+# The same testbench on the RTL of the synthesis file list
+gate-rtl:
+	$(call gate_test,$(BUILD)/gate_rtl,-f $(SYN_F) $(MACRO_MODELS),$(GATE_RTL_TIMEOUT))
 
 # Every flop starts at X in Icarus, so a control output that still depends on
 # a flop without reset shows up as X after reset.

@@ -314,7 +314,6 @@ module ojv_lsu_chk (
   a_cpl_once :
   assert property (@(posedge clk) disable iff (!rst_n) m_cpl_valid |-> !cpl_seen[m_cpl_tag]);
 
-`ifndef OJV_NETLIST
   // disp broadcasts the killed tags one cycle after the kill
   a_kill_set :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -346,7 +345,6 @@ module ojv_lsu_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       grant && cpl_held[grant_tag] && !cpl_killed[grant_tag] ##1 !cpl_killed[$past(grant_tag)] |->
       m_cpl_valid && m_cpl_tag == $past(grant_tag));
-`endif
 
 endmodule
 
@@ -376,24 +374,6 @@ bind ojv_lsu ojv_lsu_chk u_ojv_lsu_chk (
     .s_kill_tag    (s_kill_tag),
     .m_cpl_valid   (m_cpl_valid),
     .m_cpl_tag     (m_cpl_tag),
-`ifdef OJV_NETLIST
-    // A synthesized netlist keeps only the port names of ojv_lsu, so the
-    // internal inputs are tied off and the assertions on them are left out
-    .kill_valid    (1'b0),
-    .kill_mask     ('0),
-    .op_valid      (1'b0),
-    .op_ready      (1'b0),
-    .op_rec        ('0),
-    .dcpl_valid    (1'b0),
-    .dcpl_ready    (1'b0),
-    .dcpl_tag      ('0),
-    .ocpl_valid    (1'b0),
-    .ocpl_ready    (1'b0),
-    .ocpl_tag      ('0),
-    .wcpl_valid    (1'b0),
-    .wcpl_ready    (1'b0),
-    .wcpl_tag      ('0)
-`else
     .kill_valid    (kill_valid),
     .kill_mask     (kill_mask),
     .op_valid      (op_valid),
@@ -408,5 +388,4 @@ bind ojv_lsu ojv_lsu_chk u_ojv_lsu_chk (
     .wcpl_valid    (wcpl_valid),
     .wcpl_ready    (wcpl_ready),
     .wcpl_tag      (wcpl_tag)
-`endif
 );

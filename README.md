@@ -59,7 +59,7 @@ runs, in order:
 | --- | --- |
 | `make lint` | Verilator -Wall and slang on the simulation build and on the synthesis build (register-file macros), and the compile-time checks of the C register header |
 | `make elab` | Yosys elaboration of the whole design: no latch, no combinational loop, no undriven or multiply driven net |
-| `make test` | a check that every test the design review cites exists; the unit testbenches of agu (contiguous engine), agu_elem (element engine), rtrk, st, coal (coalescer and list fills) and secded (the codec), built side by side; every top-level test of `dv/tests/list.txt` against the reference model, with the performance tests; one random test on the synthesis build (register-file macros); and the co-simulation against QEMU (`make cosim`). The RTL builds carry the coverage counters |
+| `make test` | a check that every test the design review cites exists; the unit testbenches of agu (contiguous engine), agu_elem (element engine), rtrk, st, coal (coalescer and list fills) and secded (the codec), built side by side; every top-level test of `dv/tests/list.txt` against the reference model, with the performance tests; one random test on the synthesis build (register-file macros); the co-simulation against QEMU (`make cosim`); and the directed gate-level testbench on the RTL in Icarus, with its `+corrupt` self-check (`make gate-rtl`). The Verilator RTL builds carry the coverage counters |
 | `make formal` | SymbiYosys proofs. Bounded at VLEN 128: the read-ID lifecycle, kill drain, load completion and double-bit errors of the read side, exactly-once completion, and the store side (no write from a killed or uncommitted store, the write-ID lifecycle, every strobed byte sent once). Unbounded at product size: the setup IDs of the AGU element engine (distinct IDs, and a landing only in the entry that waits for it) |
 | `make coverage` | line, branch and cover-point coverage of the RTL, merged from the runs of `make test` (which it runs first when called alone) |
 | `make mutants` | the 39 one-line deliberate test bugs of `dv/mutants/table.tsv`, each applied to a copy of the RTL and run against the test that must catch it |
@@ -70,7 +70,7 @@ Outside CI:
 | --- | --- |
 | `make model` | the four Murphi protocol models (needs the `rumur` package) |
 | `make synth` | full-size synthesis with the OpenROAD flow for ASAP7, timing at the slow corner and a check that no path runs from an input port to an output port (needs `FLOW_HOME`) |
-| `make netlist` | the `make synth` netlist under test: one top-level test in Verilator (`make netlist-test`, which does not finish on the full netlist, Known issues) and the exit from reset from X in Icarus (`make netlist-reset`, passes in about 10 minutes) |
+| `make netlist` | the `make synth` netlist under test in Icarus: one directed top-level test with its `+corrupt` self-check (`make netlist-test`, not yet run on the full netlist, Known issues) and the exit from reset from X (`make netlist-reset`, passes in about 10 minutes) |
 | `make pnr` | layout unit by unit (`syn/pnr/*.mk`) from the one config and SDC, each run checked by `syn/pnr_check.py` |
 | `make soak` | the random top-level tests that `dv/soak.sh` lists, each on 100 consecutive seeds from `SOAK_SEED` (default 1000) that no CI list runs, `JOBS` at a time; it fails as `make test` does, and the logs of failing runs stay in `build/soak/logs` |
 | `make eqy-splits` | eqy proofs that the module splits of this release, and the earlier move of the xlat queue state into `ojv_xlat_pend`, left the logic unchanged (needs the git history) |
@@ -171,7 +171,7 @@ Both runs passed every step, with 39 of 39 mutant rows killed, proved equivalent
 
 - Layout sign-off is not done. Six runs of the split pass (`regs`, `cpl_arb`, `disp`, `agu_porta`, `ord`, `agu_lfill`). `xlat` misses WC setup by 39.6 ps in clock tree synthesis on a path from its kill ports, after two attempts; a restructured release decision is being laid out outside this release. `wb` and `st` were still running, and `rtrk`, `agu_coal`, `agu_contig`, `agu_elem` and `agu_elem_rest` have not run in this release. `ojv_agu` whole (87,236 cells at VLEN 128) and the wiring of `ojv_lsu` between the laid-out units are in no run. A unit run gives a path that crosses the unit from an input to an output both 30% port delays; `ojv_ord`, `ojv_xlat`, `ojv_disp`, `ojv_cpl_arb` and `ojv_agu_contig` have such paths (kill and ready feed-throughs), and the `xlat` miss is one of them.
 - The RTL margin before layout is small on two cross-unit paths of `make synth`: the kill mask of `ojv_disp` to the coalescer's slot registers (+98.1 ps) and the paths from `rst_n` (+34.3 ps, +154.0 ps in the previous release). Neither is in any layout run, because each crosses the units of the split (doc/synthesis.rst).
-- The synthesized netlist has not passed a top-level test. `make netlist-reset` passes on the full netlist (every one of the 16 valid, ready, interrupt and APB control outputs known in each of the 64 cycles after reset, started from X in Icarus, 10 min and 5.1 GB). `make netlist-test` does not finish: Verilator 5.052 spends time in its module inliner that grows with the square of each cell type's count (89,301 `AO21x1` among 513,439 cells), and after 74 minutes it was still inlining. Building with the cells kept out of inlining, and on a netlist flattened through the cells' Liberty functions, did not finish either (doc/synthesis.rst). So `make netlist` fails, and no run time is known for its test half.
+- The synthesized netlist has not passed a top-level test yet. `make netlist-reset` passes on the full netlist (every one of the 16 valid, ready, interrupt and APB control outputs known in each of the 64 cycles after reset, started from X in Icarus, 10 min and 5.1 GB). The Verilator top-level testbench does not build on a netlist of 513,439 cells, so `make netlist-test` now runs a directed Icarus testbench of 16 ops (`dv/tb/ojv_tb_gate_test.sv`, doc/synthesis.rst). It passes on the RTL (`make gate-rtl`, part of `make test`) and has not yet been run on the full netlist, so no run time is known for it.
 - The formal proofs of the read side, completion and the store side are bounded (depths 12 to 28, doc/formal.rst), because abc pdr did not converge on them. Only the two setup-ID proofs of the AGU element engine are unbounded. `progress` runs with buffer errors at depth 26, and its failure at cycle 22 was a hang of a load whose last line a double-bit error left with no byte to write, fixed in `ojv_wb_place`. `kill` runs without buffer errors, because with them it does not reach depth 14 within its limit. The simulation twin of `progress` cannot fire on a load that never offers its completion. `dbe` covers contiguous lines only.
 - Ordered indexed loads issue one read at a time and ordered indexed stores one write at a time: `vloxei64` with random indices runs at 0.016 elements per cycle and `vsoxei64` at 0.045 (`make test`). No target covers them. Under the random tests' latencies an ordered `vloxei8` of 512 elements takes about 38,000 cycles, longer than the testbench's 20,000-cycle watchdog, which therefore allows one round trip per element of a held ordered op.
 - A dense strided or segment line that holds more than eight pieces is read once per eight pieces: `vlseg2e32`, `vlseg4e16` and `vlseg8e8` at LMUL 1 read each line 2, 4 and 8 times (`make test`). A strided pass that starts at vstart > 0 spends 10 cycles on vstart x stride. No target covers these cases.
