@@ -354,7 +354,7 @@ Before reset the testbench plays the program in order on its own copies of the r
 
 ``+corrupt`` inverts byte 5 of the first R beat of the region's first line, which tag 0 then reports at its completion (``FAIL gate_test: cycle 28: tag 0 vle64.v vl 8 base 0000000040000000 completed with p17 byte 5 = c3, expected 3c`` on the RTL).
 
-On the RTL the test takes 408 cycles after reset, with 21 ARs and 11 AWs. ``make gate-rtl`` took 7 s to build, 11 s for the run and 1 s for the ``+corrupt`` run, 22 s of wall time in all, on the 8-core machine at a load average of about 16, and Icarus stayed under 45 MB. We also ran copies of the testbench with one model broken at a time, and each one failed: a flipped bit in one W beat, a strobed byte that memory does not take, port B data with one bit flipped, port A or port B data one cycle early, the mask inverted in the testbench's own copy, a wrong translation, read data taken from the final memory image, a trim to vl 11 expected, one VRF write byte dropped, a byte of a finished load's register flipped, the data of a write to a line that no load reads inverted, and a commit that never comes (the watchdog). None of these copies is kept. One check is not reached: the design never had more than three TLB requests outstanding in this test, because the three pages stay in its page cache, so the credit limit of four was not tested here.
+On the RTL the test takes 408 cycles after reset, with 21 ARs and 11 AWs. In four runs of ``make gate-rtl`` on the shared 8-core machine, at load averages of 15 to 26, the build took 6 to 22 s, the run 11 to 60 s and the ``+corrupt`` run 1 to 13 s, 20 to 95 s of wall time in all for about 7 s of CPU time, and Icarus stayed near 40 MB. We also ran copies of the testbench with one model broken at a time, and each one failed: a flipped bit in one W beat, a strobed byte that memory does not take, port B data with one bit flipped, port A or port B data one cycle early, the mask inverted in the testbench's own copy, a wrong translation, read data taken from the final memory image, a trim to vl 11 expected, one VRF write byte dropped, a byte of a finished load's register flipped, the data of a write to a line that no load reads inverted, and a commit that never comes (the watchdog). None of these copies is kept. One check is not reached: the design never had more than three TLB requests outstanding in this test, because the three pages stay in its page cache, so the credit limit of four was not tested here.
 
 The cell models were tried in Icarus Verilog 13 on a small netlist of a ``DFFHQNx1_ASAP7_75t_R`` and an inverter. The flip-flops are built from UDP tables with ``$setuphold`` delayed nets. Icarus compiles all five files with messages that ``ifnone`` with an edge-sensitive path is not supported, builds the delayed nets, and over 200 random cycles the flop matched a behavioural flop. ``ojv_tb_gate_reset.sv`` passed on the RTL in Icarus (22 s).
 
