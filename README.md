@@ -31,7 +31,7 @@ Oujda-VLSU is the out-of-order load-store unit of a RISC-V V 1.0 vector unit wit
 ## Features
 
 
-This is release 1.0 (the `ID` register reads 0x4F4A5610). It performs:
+The `ID` register reads 0x4F4A5610, version 1.0. This tree is the candidate for that release, which still waits for layout sign-off (Known issues). It performs:
 
 - unit-stride loads and stores (nf = 1), including fault-only-first loads;
 - strided loads, indexed loads (unordered and ordered, 8- to 64-bit indices) and segment loads of all three addressing modes (2 to 8 fields), including fault-only-first segment loads and the restore of the destination above the trap element of a trapping indexed load;
@@ -68,14 +68,18 @@ Outside CI:
 
 | Target | What it does |
 | --- | --- |
-| `make model` | the four Murphi protocol models (needs the `rumur` package) |
+| `make model` | the four Murphi protocol models (needs the `rumur` package), each under a wall-clock limit of `MODEL_TIMEOUT` (1200 s unless set) |
 | `make synth` | full-size synthesis with the OpenROAD flow for ASAP7, timing at the slow corner and a check that no path runs from an input port to an output port (needs `FLOW_HOME`) |
-| `make netlist` | the `make synth` netlist under test in Icarus: one directed top-level test with its `+corrupt` self-check (`make netlist-test`, not yet run on the full netlist, Known issues) and the exit from reset from X (`make netlist-reset`, passes in about 10 minutes) |
+| `make netlist` | the `make synth` netlist under test in Icarus: one directed top-level test of 16 ops with its `+corrupt` self-check (`make netlist-test`) and the exit from reset from X (`make netlist-reset`) |
 | `make pnr` | layout unit by unit (`syn/pnr/*.mk`) from the one config and SDC, each run checked by `syn/pnr_check.py` |
 | `make soak` | the random top-level tests that `dv/soak.sh` lists, each on 100 consecutive seeds from `SOAK_SEED` (default 1000) that no CI list runs, `JOBS` at a time; it fails as `make test` does, and the logs of failing runs stay in `build/soak/logs` |
 | `make eqy-splits` | eqy proofs that the module splits of this release, and the earlier move of the xlat queue state into `ojv_xlat_pend`, left the logic unchanged (needs the git history) |
 
 `make soak` ran on the RTL of this release with `SOAK_SEED=5000` (seeds 5000 to 5099, 1,300 runs, three at a time beside the layout runs, about two hours): 1,299 passed. `random_faults` seed 5092 stopped on the testbench's cycle watchdog, 20,000 cycles without a completion, while an ordered `vloxei8` with 512 elements was still reading one element at a time at about 75 cycles per read. It was making progress, so the watchdog now adds one worst-case round trip per element of every held ordered indexed op, and the seed, which passes since, is in `dv/tests/list.txt`. The change only raises the limit that those 1,299 runs stayed under, with the same stimulus. The soak ran before the new generation checks of the st checker were merged (doc/formal.rst), so they have seen the 197 top-level runs of `make test` but not the soak seeds.
+
+`make model` passed on the four models of this tree, each with no error found: `messages` (3,901,252 states) in 161 s, `pipeline` (884,300) in 374 s, `gather` (4,031,007) in 525 s and `writes` (707,848) in 65 s, 20 minutes with the builds, beside the layout runs at a load average near 20. With the earlier fixed limit of 300 s per model, `pipeline` and `gather` could not finish on such a machine.
+
+`make netlist-test` passed on the full netlist of the `make synth` run below (513,439 cells): the 16 ops completed in 408 cycles after reset with the same AXI traffic as on the RTL, and the `+corrupt` run failed at cycle 28, as it must. The Icarus build took 259 s, the run 270 s and the `+corrupt` run 71 s, 10 minutes in all at a peak of 5.1 GB, beside layout runs. `make netlist-reset` passed on the netlist of the same RTL in the earlier synthesis run (10 minutes, 5.1 GB), and was not run again on this one.
 
 `make eqy-splits` proved every one of its nine runs equivalent, 9,091 partitions in all, in 42 minutes with two jobs per run on the shared machine (doc/formal.rst): the splits of `ojv_wb`, `ojv_ord`, `ojv_xlat`, `ojv_st_cap` and `ojv_agu_contig`, the piece fields of `ojv_agu_elem_pipe`, the tick counters of both trackers moved into `ojv_wdog_tick`, and the move into `ojv_xlat_pend`.
 
@@ -129,9 +133,9 @@ The figures below have no target. They measure the cases that the known issues n
 | WNS / TNS / failing endpoints | 0 / 0 / 0 (worst slack +98.1 ps, `u_disp.kill_mask` to `u_agu.u_coal.slot_pcs_reg`) | `make synth` |
 | Worst slack of paths from `rst_n` | +34.3 ps | `make synth` |
 | Paths from an input port other than `rst_n` to an output port | 0 | `make synth` |
-| Wall time / peak memory | 98 min / 4.9 GB, on the 8-core machine beside the layout runs and the soak (load average near 20) | `make synth` |
+| Wall time / peak memory | 54 min / 4.9 GB, on the 8-core machine beside six layout runs (load average near 20) | `make synth` |
 
-These come from one run of `make synth` on the RTL of this release (doc/synthesis.rst). The netlist has no placement and no wire load. The flow also reports 266 maximum-slew and 5 maximum-capacitance violations, which synthesis does not repair. The full netlist is not laid out, and the unit runs below repair their own before routing. The worst path runs from the kill mask of `ojv_disp` to the coalescer's slot registers, between two units that the layout split puts in different runs.
+These come from the run of `make synth` on this tree, whose RTL has not changed since commit 4f2c47e (Synthesis, Results). An earlier run on the same RTL gave the same cells, area and slacks in 98 minutes on a busier machine. The netlist has no placement and no wire load. The flow also reports 266 maximum-slew and 5 maximum-capacitance violations, which synthesis does not repair. The full netlist is not laid out, and the unit runs below repair their own before routing. The worst path runs from the kill mask of `ojv_disp` to the coalescer's slot registers, between two units that the layout split puts in different runs.
 
 Layout (`make pnr`) runs unit by unit from one config and SDC at the 2350 ps clock, each run under 50,000 cells but `st` (51,711 after synthesis): `disp`, `ord`, `xlat`, `rtrk`, `regs`, the parts of `ojv_agu` and `cpl_arb` at product size, `wb` at VLEN 128 with 16 read IDs and `st` at VLEN 128 with 8 write-tracker entries (doc/synthesis.rst, Layout). Six runs of the split have finished, and each passes every check of `syn/pnr_check.py`:
 
@@ -171,7 +175,7 @@ Both runs passed every step, with 39 of 39 mutant rows killed, proved equivalent
 
 - Layout sign-off is not done. Six runs of the split pass (`regs`, `cpl_arb`, `disp`, `agu_porta`, `ord`, `agu_lfill`). `xlat` misses WC setup by 39.6 ps in clock tree synthesis on a path from its kill ports, after two attempts; a restructured release decision is being laid out outside this release. `wb` and `st` were still running, and `rtrk`, `agu_coal`, `agu_contig`, `agu_elem` and `agu_elem_rest` have not run in this release. `ojv_agu` whole (87,236 cells at VLEN 128) and the wiring of `ojv_lsu` between the laid-out units are in no run. A unit run gives a path that crosses the unit from an input to an output both 30% port delays; `ojv_ord`, `ojv_xlat`, `ojv_disp`, `ojv_cpl_arb` and `ojv_agu_contig` have such paths (kill and ready feed-throughs), and the `xlat` miss is one of them.
 - The RTL margin before layout is small on two cross-unit paths of `make synth`: the kill mask of `ojv_disp` to the coalescer's slot registers (+98.1 ps) and the paths from `rst_n` (+34.3 ps, +154.0 ps in the previous release). Neither is in any layout run, because each crosses the units of the split (doc/synthesis.rst).
-- The synthesized netlist has not passed a top-level test yet. `make netlist-reset` passes on the full netlist (every one of the 16 valid, ready, interrupt and APB control outputs known in each of the 64 cycles after reset, started from X in Icarus, 10 min and 5.1 GB). The Verilator top-level testbench does not build on a netlist of 513,439 cells, so `make netlist-test` now runs a directed Icarus testbench of 16 ops (`dv/tb/ojv_tb_gate_test.sv`, doc/synthesis.rst). It passes on the RTL (`make gate-rtl`, part of `make test`) and has not yet been run on the full netlist, so no run time is known for it.
+- The synthesized netlist runs one directed test of 16 ops (`make netlist-test`), not the top-level testbench with its reference model and checkers, because Verilator 5.052 does not build a netlist of 513,439 cells (its module inliner grows with the square of each cell type's count) and Icarus does not run that class-based testbench (Synthesis, Netlist simulation). The netlist is not shown equivalent to the RTL by a formal check.
 - The formal proofs of the read side, completion and the store side are bounded (depths 12 to 28, doc/formal.rst), because abc pdr did not converge on them. Only the two setup-ID proofs of the AGU element engine are unbounded. `progress` runs with buffer errors at depth 26, and its failure at cycle 22 was a hang of a load whose last line a double-bit error left with no byte to write, fixed in `ojv_wb_place`. `kill` runs without buffer errors, because with them it does not reach depth 14 within its limit. The simulation twin of `progress` cannot fire on a load that never offers its completion. `dbe` covers contiguous lines only.
 - Ordered indexed loads issue one read at a time and ordered indexed stores one write at a time: `vloxei64` with random indices runs at 0.016 elements per cycle and `vsoxei64` at 0.045 (`make test`). No target covers them. Under the random tests' latencies an ordered `vloxei8` of 512 elements takes about 38,000 cycles, longer than the testbench's 20,000-cycle watchdog, which therefore allows one round trip per element of a held ordered op.
 - A dense strided or segment line that holds more than eight pieces is read once per eight pieces: `vlseg2e32`, `vlseg4e16` and `vlseg8e8` at LMUL 1 read each line 2, 4 and 8 times (`make test`). A strided pass that starts at vstart > 0 spends 10 cycles on vstart x stride. No target covers these cases.
@@ -181,7 +185,7 @@ Both runs passed every step, with 39 of 39 mutant rows killed, proved equivalent
 - Coverage counts Verilator's line and branch points; continuous assignments without `?:` (most of the decode in `ojv_disp`) carry no point, and expression and toggle coverage are not collected.
 - The co-simulation runs QEMU in place of Spike, on three fault-free programs with vstart 0; traps, kills and vstart > 0 are not co-simulated (doc/cosim.rst).
 - A write to `CE_*` or to `IRQ_STATUS` [1] in the cycle of a new event keeps that cycle's count (the event wins), and a dropped cause-7 error sets only `IRQ_STATUS` [1], not [2].
-- Environment faults. A compliant environment answers every AR with one R beat and every AW with one B response within the watchdog limits, and every TLB request with one reply, and none of the cases below happens then. A B response that never comes leaves its write-tracker entry allocated until reset, and a later write that shares a strobed byte of that line never goes out (logged as cause 3, write timeout, with the line and AWID, and `IRQ_STATUS` [0] set). A read beat that never comes leaves its ID allocated in the same way (the load traps with an access fault, and no log entry is written), and an ordered gather behind it waits. With `RD_WDOG` or `WR_WDOG` at 0 such a response is waited for without limit and nothing is logged. A TLB reply that never comes is not detected, because the port has no watchdog and a reply carries no tag. After a write timeout its store leaves the op table before the late B, so a younger load held by that store may read the line as it was before the write (doc/interface.rst, Ordering). No test drives a lost TLB reply or a watchdog limit of 0.
+- Environment faults. A compliant environment answers every AR with one R beat and every AW with one B response within the watchdog limits, and every TLB request with exactly one reply, and then none of the cases below happens. Where a line waits for such a response, every later load and store line waits behind it until reset, because `xlat` releases lines in one order. A read beat that never comes makes its load trap with an access fault (cause 5) at the watchdog limit, with no log entry and no interrupt, and its read ID stays allocated until reset. If the line is ordered, the next ordered load line never issues. A B response that never comes is logged as cause 3 with the line and AWID and sets `IRQ_STATUS` [0]. Its write-tracker entry stays allocated until reset, so a later write with a strobed byte in common on that line never goes out, and neither does any later ordered write when the lost one was ordered. With `RD_WDOG` or `WR_WDOG` at 0 the op waits for its response forever, nothing is logged and no fence is accepted. A TLB reply that never comes stops every later line with nothing logged, because the port has no watchdog, and a TLB that skips one reply and answers later requests has each of those replies taken for the request before it, because a reply carries no tag. After a write timeout its store leaves the op table before the late B, so a younger load held by that store may read the line as it was before the write (Interface specification, Ordering). No test drives a lost TLB reply or a watchdog limit of 0.
 - Checker gaps. The st checker follows every op-table entry by its generation (doc/formal.rst, Store properties): an AW must carry a line item of its entry's current store, taken after that store completed and while `ord` holds it committed and performing, and every capture write, slot read and image read must belong to that store. An item left over from an earlier store of the entry and taken while the entry's current store is itself performing would still pass, because a store item carries its entry and not its generation. The check pass of a killed list store in the AGU or `xlat` is not followed, nor is any address. `make formal` proves the setup IDs of review row L8 (`a_setup_id_distinct`, `a_setup_landing_owned`) without a bound on `ojv_agu_elem_setup` alone, with the walker assumed; the data of the operands and everything after the walker are not proved. The fill generator's ID in the address pipe is not kept clear of IDs still in flight; by reasoning this can only hold back the last beat of a pass, which no test shows.
 - The equivalence proofs of mutant rows `M42` and `M44` compare the mutated register's next value only where its valid bit is set. That every read of those registers is gated by that bit is argued in doc/mutants.rst, not proved.
 - CI time. The 8-core run took 23 min 38 s and the 2-core run 73 min 34 s (CI time above). The 2-core figure is of a commit before the last test and checker merges, which add two proofs of about 30 s of CPU each, three short runs and the st checker's generation checks in every run, so the release itself has not been timed on two cores. Wall-clock limits remain on single runs (120 s per unit testbench run, 300 s per top-level run, 500 s per proof) and can fail a correct run on a starved machine: on the shared machine at `nice 10` the st unit run once took 130 s of wall time for 13 s of CPU.
