@@ -82,12 +82,12 @@ Second review
      - ``vluxei64.v v8, (x10), v8`` traps at element 3 after elements 4 to 7 were written, so the resumed instruction reads loaded data as indices.
      - wrong result
      - Vector issue passes the previous physical destination group on ``s_disp_vdold`` and keeps it until commit. Before an indexed load reports a trap at e, wb restores the destination elements at and above e from that group.
-     - ``gather_trap_vd_is_vs2`` (trap at element 3, then resumed), passing; the rtrk unit testbench also sends list loads that trap on a read error through rtrk and wb, with kills and tag reuse around their restores. The reference model requires the restored values above every indexed-load trap.
+     - ``gather_trap_vd_is_vs2`` (trap at element 3, then resumed), passing; ``gather_trap_vd_is_vs2_shared_line``, passing, where the elements above the trap share a line with elements below it, so they are loaded before the trap is reported and the restore must overwrite them (checked byte for byte, then resumed); the rtrk unit testbench also sends list loads that trap on a read error through rtrk and wb, with kills and tag reuse around their restores. The reference model requires the restored values above every indexed-load trap.
    * - S3
      - A committed strided store is translated again at perform time; after an eviction and a page-table change the new walk faults or returns another frame.
      - data corruption
      - A store never translates again after its check. Contiguous stores keep their two physical pages in ord. Strided, indexed and segment stores keep the pages found by their check pass in a page list reserved per store.
-     - top-level tests ``store_remap_before_perform`` for contiguous stores and ``strided_store_remap`` for strided stores
+     - top-level tests ``store_remap_before_perform`` for contiguous stores and ``strided_store_remap`` for strided stores; ``strided_store_remap_evicted``, passing, where loads held behind an older store translate sixteen other pages between the strided store's check and its perform pass, so that the page cache no longer holds the store's pages
    * - S4
      - An ordered indexed store writes data to line A and a flag to line B; the two writes have different AXI IDs and may be performed in either order.
      - ordering
@@ -122,7 +122,7 @@ The Murphi models (see Protocol model) found no violation of the rules in the un
      - A page fault reported by xlat for element 1 overwrites a read timeout already recorded for element 0 of the same load.
      - wrong trap
      - Errors of one op merge by the lowest element, whatever order they arrive in.
-     - top-level test ``late_fault_after_timeout``
+     - top-level tests ``late_fault_after_timeout``, where the page fault reaches wb before the timeout, and ``timeout_then_late_fault``, passing, where the TLB holds its reply for the faulting page past the watchdog bound, so the timeout of the lower element comes first
    * - P2
      - A store traps at element 1 after its line with element 0 was sent; a younger load of that line is released while the write still waits for its B.
      - wrong result

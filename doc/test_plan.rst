@@ -82,8 +82,8 @@ Tests
      - reset in mid-traffic, then every port used in the first cycle after reset; outputs held low in reset
    * - ``perf_vle64_aligned``, ``perf_vle64_misaligned``, ``perf_vse64_aligned``, ``perf_vse64_misaligned``
      - the stream targets under a 60-cycle read latency, a 20-cycle write response, no backpressure and a 2-cycle TLB
-   * - ``read_timeout``, ``late_fault_after_timeout``
-     - a read held past the watchdog limit, alone and before a page fault on a later line
+   * - ``read_timeout``, ``late_fault_after_timeout``, ``timeout_then_late_fault``
+     - a read held past the watchdog limit, alone and before a page fault on a later line. In ``timeout_then_late_fault`` the TLB holds its reply for the faulting page at least 80 cycles past the watchdog bound of the timed-out read, so the page fault of the higher element arrives after the timeout. The load must report the access fault of the lower element (or trim there when it is fault-only-first). Unit-stride, fault-only-first, unordered and ordered gathers, with the late beat before and after the fault.
    * - ``perf_kill_64_reads``
      - eight LMUL-8 ``vle64`` loads with 64 reads outstanding under a 300-cycle read latency are killed; the cycles from ``s_kill_valid`` to the next accepted op are printed and must be 6 at most
    * - ``writes_32_in_flight``
@@ -109,8 +109,8 @@ The reference model decodes every op as the Interface specification does, so str
      - fault-only-first segment loads of 2 to 8 fields where segment 0, or the last segment, has a field on an unmapped page, also masked and off alignment: a trap at 0, or done with vl trimmed to the last segment. RVV 1.0 has no fault-only-first gather, so the segment form is the list op with this corner case.
    * - ``gather_straddle_fault``
      - a 64-bit gathered element straddles into an unmapped page; the trap binds to it (also when a lower masked-off element sits on that page), lower elements are loaded, and the group at and above it holds the old values
-   * - ``gather_trap_vd_is_vs2``
-     - ``vluxei`` and ``vloxei`` with vd equal to vs2 (64- and 32-bit) trap at element 3; the indices at and above 3 are restored, the page is mapped, and the op resumed from vstart 3 gives the values at the original indices (design review S2)
+   * - ``gather_trap_vd_is_vs2``, ``gather_trap_vd_is_vs2_shared_line``
+     - ``vluxei`` and ``vloxei`` with vd equal to vs2 (64- and 32-bit) trap at element 3; the indices at and above 3 are restored, the page is mapped, and the op resumed from vstart 3 gives the values at the original indices (design review S2). In ``gather_trap_vd_is_vs2_shared_line`` elements 0 to 7 but the trap element (1 to 5) lie on one line, so the elements above the trap are loaded into the destination before the trap is reported. The trap comes from an unmapped page (unordered) or from a SLVERR line of its own (unordered and ordered), at SEW 64 and 32, LMUL 1 and 2, masked and unmasked. Every byte of the group at and above the trap element must hold its old value, the VRF writes must show that loaded data was overwritten, and the resumed op must give the values at the original indices.
    * - ``seg8_vstart``, ``seg8_vstart_store``
      - nf = 8 segment loads (stores) in every form resumed from a random nonzero vstart; prestart bytes are never written (never sent to AXI)
    * - ``kill_last_beat_reuse``
@@ -127,8 +127,8 @@ The reference model decodes every op as the Interface specification does, so str
      - scatters trapped at element 0 and all-masked scatters, each followed by a gather and a strided store of the same bytes (R4)
    * - ``ro_scatter``
      - a gather fills the page cache for a read-only page, and a scatter to it must fault (R8)
-   * - ``strided_store_remap``
-     - a completed strided store across two pages whose pages are remapped without a fence before its commit writes the frames of its check and asks the TLB nothing (S3)
+   * - ``strided_store_remap``, ``strided_store_remap_evicted``
+     - a completed strided store across two pages whose pages are remapped without a fence before its commit writes the frames of its check and asks the TLB nothing (S3). In ``strided_store_remap_evicted`` the page cache is emptied between the check and the perform pass, at every EEW, masked and unmasked. Two strided loads wait in the op table behind an older store whose B is held 1,200 cycles, so they run only after the strided store has completed, and they translate sixteen other pages before it commits.
    * - ``alias_scatter``
      - two virtual pages mapped to the same two frames. Unordered and ordered scatters, strided stores and scatters are followed at once by a gather, a strided load or an LMUL-8 ``vle64`` of the same bytes through the other pages, and the load must return the store's data. Indices of 8 to 64 bits, elements across lines and across the page boundary, masked and unmasked, commits delayed up to 20 cycles (R3)
    * - ``scatter_dup_bytes``
@@ -298,10 +298,10 @@ The reference model gives the outcomes. A line in ``rb_dbe`` is a hardware error
      - masked ``vse`` ops with a single or double error in the mask image at capture or after completion. A double error drops the elements whose mask bit is in the bad granule and logs one entry of cause 5 with address 0.
    * - ``ecc_oi_scatter``
      - ``vsuxei64`` and ``vsoxei64`` with distinct indices and an error in an index or mask image. At capture a double error traps the check pass with cause 19 at the lowest element of the bad granule, active or not; after completion it drops those elements at perform and logs one entry of cause 5.
-   * - ``read_wdog_bound``
-     - ``RD_WDOG`` = L from 32 to 232: a beat held until L + L/4 + 11 cycles after its AR is an access fault at the lowest active element of its line, a beat 15 cycles inside L is not, and with L = 0 a beat held 700 cycles is not. A second load follows each, so the read ID of the late beat is checked for reuse by the AXI model.
-   * - ``write_timeout``
-     - ``WR_WDOG`` = L from 64 to 164 and the B of one line of a ``vse64`` held L + L/4 + 308 cycles. Within L + L/4 + 12 cycles of the AW the log holds one entry of cause 3 with the line and AWID. A younger strided load of other lines, which waits for every older store to leave the op table, completes before the late B. A later store to the same bytes sends no AW for that line before the late B, and the late B logs nothing.
+   * - ``read_wdog_bound``, ``read_wdog_exact_bound``
+     - ``RD_WDOG`` = L from 32 to 232: a beat held until L + L/4 + 11 cycles after its AR is an access fault at the lowest active element of its line, a beat 15 cycles inside L is not, and with L = 0 a beat held 700 cycles is not. A second load follows each, so the read ID of the late beat is checked for reuse by the AXI model. ``read_wdog_exact_bound`` takes L from 12 to 500: a beat exactly L cycles after its AR is not a fault, and a beat L + L/4 + 9 cycles after it, one cycle after the latest timeout that the Interface specification allows, is an access fault. The cycles from each held AR to its R are checked at the port.
+   * - ``write_timeout``, ``write_wdog_exact_bound``
+     - ``WR_WDOG`` = L from 64 to 164 and the B of one line of a ``vse64`` held L + L/4 + 308 cycles. Within L + L/4 + 12 cycles of the AW the log holds one entry of cause 3 with the line and AWID. A younger strided load of other lines, which waits for every older store to leave the op table, completes before the late B. A later store to the same bytes sends no AW for that line before the late B, and the late B logs nothing. ``write_wdog_exact_bound`` takes L from 12 to 500 and ``vse64`` of one, two or four lines: a B exactly L cycles after its AW logs nothing and leaves ``irq`` low, and a B L + L/4 + 9 cycles after it gives one entry of cause 3 with the line and AWID, with ``irq`` rising between L + 1 and L + L/4 + 9 cycles after the AW.
    * - ``bresp_log``
      - SLVERR and DECERR on random lines of a store: one entry per error in B order, cause 1 or 2, the line and the AWID.
    * - ``elog_overflow``

@@ -1,8 +1,100 @@
 // Tests of ojv_tb_top, one task each
 
+// ---------------------------------------------------------------------------
+// Port probes on a cycle count of their own, for tests that time a response
+// ---------------------------------------------------------------------------
 
+typedef struct {
+  int id;
+  longint unsigned line;
+  longint unsigned at;
+} probe_xfer_t;
 
+typedef struct {
+  longint unsigned vpn;
+  int status;
+  longint unsigned at;
+} probe_tlb_t;
 
+typedef struct {
+  int reg_num;
+  bit [63:0] be;
+  vreg_t data;
+  longint unsigned at;
+} probe_write_t;
+
+bit probe_on = 0;
+longint unsigned probe_cycle = 0;
+longint unsigned probe_irq_at = 0;
+probe_xfer_t probe_ar[$];
+probe_xfer_t probe_r[$];
+probe_xfer_t probe_aw[$];
+probe_xfer_t probe_b[$];
+probe_tlb_t probe_tlb[$];
+probe_write_t probe_vrfw[$];
+longint unsigned probe_tlb_asked[$];
+
+always @(posedge clk) begin
+  probe_cycle++;
+  if (!rst_n) probe_tlb_asked.delete();
+  else begin
+    // A reply answers the oldest request, which came at least a cycle earlier
+    if (s_tlb_valid && probe_tlb_asked.size() != 0) begin
+      automatic longint unsigned vpn = probe_tlb_asked.pop_front();
+      if (probe_on) probe_tlb.push_back('{vpn: vpn, status: s_tlb_status, at: probe_cycle});
+    end
+    if (m_tlb_valid) probe_tlb_asked.push_back(m_tlb_vpn);
+
+    if (probe_on) begin
+      if (m_axi_arvalid && m_axi_arready)
+        probe_ar.push_back('{id: m_axi_arid, line: m_axi_araddr >> 6, at: probe_cycle});
+      if (m_axi_rvalid && m_axi_rready) probe_r.push_back('{id: m_axi_rid, line: 0, at: probe_cycle});
+      if (m_axi_awvalid && m_axi_awready)
+        probe_aw.push_back('{id: m_axi_awid, line: m_axi_awaddr >> 6, at: probe_cycle});
+      if (m_axi_bvalid && m_axi_bready) probe_b.push_back('{id: m_axi_bid, line: 0, at: probe_cycle});
+      if (m_vrfw_valid)
+        probe_vrfw.push_back('{reg_num: m_vrfw_reg, be: m_vrfw_be, data: m_vrfw_data, at: probe_cycle});
+      if (irq && probe_irq_at == 0) probe_irq_at = probe_cycle;
+    end
+  end
+end
+
+function automatic void probe_start();
+  probe_ar.delete();
+  probe_r.delete();
+  probe_aw.delete();
+  probe_b.delete();
+  probe_tlb.delete();
+  probe_vrfw.delete();
+  probe_irq_at = 0;
+  probe_on = 1;
+endfunction
+
+function automatic void probe_stop();
+  probe_on = 0;
+endfunction
+
+// First AR (AW) of a line and the cycles to its R (B); 0 when either is missing
+function automatic int probe_response(bit write, longint unsigned line, output longint unsigned start_at);
+  probe_xfer_t requests[$] = write ? probe_aw : probe_ar;
+  probe_xfer_t responses[$] = write ? probe_b : probe_r;
+  start_at = 0;
+  foreach (requests[k]) begin
+    if (requests[k].line != line) continue;
+    start_at = requests[k].at;
+    foreach (responses[j])
+      if (responses[j].id == requests[k].id && responses[j].at > start_at)
+        return int'(responses[j].at - start_at);
+    return 0;
+  end
+  return 0;
+endfunction
+
+// Cycle of the first TLB reply for a page, 0 when there was none
+function automatic longint unsigned probe_tlb_reply(longint unsigned vpn);
+  foreach (probe_tlb[n]) if (probe_tlb[n].vpn == vpn) return probe_tlb[n].at;
+  return 0;
+endfunction
 
 // Loads or stores over every EEW, LMUL 1/2, 1 and 8, fractional EMUL, both masks and policies
 task automatic test_us(bit store, bit with_vstart, int misalign);
@@ -1313,6 +1405,124 @@ task automatic test_late_fault_after_timeout();
   u_apb.write(12'h008, 32'h1000, slverr);
 endtask
 
+// P1 the other way round: the TLB holds its reply for the faulting page past
+// the read watchdog bound, so a lower element's timeout is recorded first and
+// the page fault of a higher element reaches wb after it. The lowest element
+// must still win.
+task automatic test_timeout_then_late_fault();
+  int eews[4] = '{8, 16, 32, 64};
+  longint unsigned page_a = REGION_VA + 6 * PAGE;
+  longint unsigned page_b = page_a + PAGE;
+  int beats_before_reply = 0;
+  list_models();
+  map_page(page_b >> 12, 0, 0, 0, 0, 0);
+  redispatch_percent = 0;
+  for (int round = 0; round < 16; round++) begin
+    int kind = round % 4;
+    int limit = 64 + $urandom_range(96);
+    int bound = limit + limit / 4 + 8;
+    int reply_latency = bound + 80 + $urandom_range(80);
+    bit beat_first = (round / 4) % 2 == 0;
+    int eew = eews[$urandom_range(3)];
+    int ebytes = eew / 8;
+    int timed_elem, fault_elem, delay;
+    longint unsigned pa, timed_line, ar_at, reply_at, beat_at;
+    vreg_t mask = random_vreg();
+    op_t op;
+    entry_t e;
+
+    wait_ops_done();
+    drain();
+    reg_wr(REG_RD_WDOG, 32'(limit));
+
+    // Unit-stride (normal or fault-only-first) over the last four lines of
+    // page a into page b, one of those lines timing out
+    if (kind < 2) begin
+      int line_k = $urandom_range(3);
+      op = mk_op(0, kind ? UMOP_FOF : UMOP_NORMAL, eew, eew, 64, vlmax(eew, 64), 0, round % 3 != 2,
+                 $urandom_range(1), $urandom_range(1), page_b - 64'd256, 8);
+      timed_elem = line_k * 64 / ebytes;
+      fault_elem = 256 / ebytes;
+      void'(translate(op.base + 64'd64 * longint'(line_k), 0, pa));
+    end else begin
+      // Gather, unordered or ordered: elements below the timed one on another
+      // line of page a, the fault on page b, the rest anywhere on page a
+      longint unsigned values[$];
+      timed_elem = $urandom_range(2);
+      fault_elem = timed_elem + 1 + $urandom_range(3);
+      for (int i = 0; i < 8; i++) begin
+        longint unsigned v;
+        if (i < timed_elem) v = 64'd1024 + 64'd8 * longint'(i);
+        else if (i == timed_elem) v = 64'd512 + 64'd8 * longint'($urandom_range(7));
+        else if (i == fault_elem) v = longint'(PAGE) + 64'd8 * longint'($urandom_range(400));
+        else if (i < fault_elem) v = ($urandom_range(1) ? 64'd512 : 64'd2048) + 64'd8 * longint'(i);
+        else v = 64'd8 * longint'($urandom_range(500));
+        values.push_back(v);
+      end
+      set_indices(24, 8, values);
+      op = mk_list(0, (kind == 2) ? 1 : 3, 64, (eew < 32) ? 64 : eew, 8, 0, 8, 0, round % 3 != 2,
+                   $urandom_range(1), $urandom_range(1), page_a, 0, 8, 24);
+      void'(translate(page_a + values[timed_elem], 0, pa));
+    end
+    if (!op.vm) begin
+      mask[timed_elem] = 1;
+      mask[fault_elem] = 1;
+      set_arch(0, mask);
+    end
+    timed_line = pa >> 6;
+    rd_timeout.delete();
+    rd_timeout[timed_line] = beat_first ? bound + 10 : reply_latency + 200;
+    u_tlb.page_latency.delete();
+    u_tlb.page_latency[page_b>>12] = reply_latency;
+
+    probe_start();
+    push(op);
+    while (!(rob.size() != 0 && rob[0].completed)) @(posedge clk);
+    e = rob[0];
+    wait_ops_done();
+    drain();
+    probe_stop();
+    u_tlb.page_latency.delete();
+
+    // The model must name the timeout, and the fault must have come after it
+    if (e.op.umop == UMOP_FOF && timed_elem > 0) begin
+      if (e.expected.trap || !e.expected.vl_valid || e.expected.vl != timed_elem)
+        fail($sformatf("tb: round %0d: the model expects %s, not a trim at %0d", round,
+                       cpl_str(e.expected), timed_elem));
+    end else if (!e.expected.trap || e.expected.vstart != timed_elem ||
+                 e.expected.causes != (1 << CAUSE_LD_ACCESS))
+      fail($sformatf("tb: round %0d: the model expects %s, not an access fault at %0d", round,
+                     cpl_str(e.expected), timed_elem));
+    delay = probe_response(0, timed_line, ar_at);
+    reply_at = probe_tlb_reply(page_b >> 12);
+    if (ar_at == 0 || delay == 0) fail($sformatf("tb: round %0d: no AR or no late beat of line %h",
+                                                 round, timed_line << 6));
+    if (reply_at <= ar_at + longint'(bound) + 16)
+      fail($sformatf("tb: round %0d: TLB reply for page b at cycle %0d, AR of the timed line at %0d with bound %0d",
+                     round, reply_at, ar_at, bound));
+    beat_at = ar_at + longint'(delay);
+    if (beat_at < reply_at) beats_before_reply++;
+
+    // A unit-stride load writes no byte of an element on the timed-out line,
+    // except the all-ones fill of a masked-off element
+    if (kind < 2)
+      for (int i = timed_elem; i < timed_elem + 64 / ebytes; i++) begin
+        int r = e.op.vd + (i * ebytes) / 64;
+        bit fill = !e.op.vm && !mask[i];
+        for (int b = 0; b < ebytes; b++)
+          if (written[r][(i*ebytes+b)%64] && !(fill && vrf[r][((i*ebytes+b)%64)*8+:8] == 8'hFF))
+            fail($sformatf("round %0d: VRF write of element %0d (p%0d byte %0d) from the timed-out line %h",
+                           round, i, r, (i * ebytes + b) % 64, timed_line << 6));
+      end
+    info($sformatf("round %0d: %s, timeout at element %0d (AR at %0d, bound %0d), page fault at element %0d replied at %0d, late beat at %0d",
+                   round, op_str(e.op), timed_elem, ar_at, bound, fault_elem, reply_at, beat_at));
+  end
+  if (beats_before_reply == 0 || beats_before_reply == 16)
+    fail($sformatf("tb: the late beat came before the fault in %0d of 16 rounds", beats_before_reply));
+  rd_timeout.delete();
+  reg_wr(REG_RD_WDOG, 32'h1000);
+endtask
+
 // A younger load is killed at offsets swept across an older one-line load's
 // completion; the older load must still complete once and commit
 task automatic test_kill_meets_completion();
@@ -1852,6 +2062,128 @@ task automatic test_gather_trap_vd_is_vs2();
   end
 endtask
 
+// S2 with the elements above the trap on the line of elements below it. That
+// line is read and written before the trap is known, so the destination above
+// the trap holds loaded data until the restore puts the old group back.
+// Elements 0 to 7 but the trap (and sometimes the one after it) sit on line X;
+// the trap faults in translation or on a read-error line E of its own.
+task automatic test_gather_trap_vd_is_vs2_shared_line();
+  longint unsigned hole = REGION_VA + 12 * PAGE;
+  longint unsigned base = REGION_VA + 10 * PAGE + 64'd256;
+  int loaded_above = 0;
+  list_models();
+  redispatch_percent = 0;
+  for (int round = 0; round < 18; round++) begin
+    int kind = round % 3;
+    int sew = ((round / 3) % 2) ? 32 : 64;
+    int ebytes = sew / 8;
+    int lmul8 = ((round / 6) == 1) ? 16 : 8;
+    bit masked = round >= 12;
+    int vmax = vlmax(sew, lmul8);
+    int vl = (vmax > 8 && round % 4 == 3) ? vmax - $urandom_range(1, 4) : vmax;
+    int trap = 1 + $urandom_range(4);
+    int regs = lmul8 / 8;
+    bit pair = $urandom_range(1);
+    int seq, vd, loaded = 0;
+    longint unsigned cpl_at = 0;
+    longint unsigned values[$];
+    vreg_t old[8];
+    vreg_t mask = random_vreg();
+    op_t op;
+    entry_t e;
+
+    wait_ops_done();
+    map_page(hole >> 12, 0, 0, 0, 0, 0);
+    drain();
+    rd_err.delete();
+
+    for (int i = 0; i < vl; i++)
+      values.push_back((i < 8) ? longint'(i * ebytes) : longint'(ebytes * $urandom_range(7000 / ebytes)));
+    if (kind == 0) values[trap] = hole - base + longint'(ebytes * $urandom_range(60));
+    else values[trap] = 64'd128 + longint'(ebytes * $urandom_range(64 / ebytes - 2));
+    if (pair) values[trap+1] = values[trap] + longint'(ebytes);
+    set_indices(8, ebytes, values);
+    // Element 0 keeps line X ahead of the trap in the coalescer
+    if (masked) begin
+      mask[0] = 1;
+      mask[trap] = 1;
+      mask[7] = 1;
+      set_arch(0, mask);
+    end
+    for (int r = 0; r < 8; r++) old[r] = (r < regs) ? ref_arch[8+r] : '0;
+    if (kind != 0) begin
+      longint unsigned pa;
+      void'(translate(base + values[trap], 0, pa));
+      rd_err[pa>>6] = 2'd2;
+    end
+    op = mk_list(0, (kind == 2) ? 3 : 1, sew, sew, lmul8, 0, vl, 0, !masked, $urandom_range(1),
+                 $urandom_range(1), base, 0, 8, 8);
+
+    probe_start();
+    seq = seq_next;
+    push(op);
+    pm_wait_accepted(seq, 300, $sformatf("round %0d: gather", round));
+    vd = rob[rob_find_seq(seq)].op.vd;
+    while (!(rob.size() != 0 && rob[0].completed)) @(posedge clk);
+    e = rob[0];
+    cpl_at = probe_cycle;
+    wait_ops_done();
+    probe_stop();
+    if (!e.expected.trap || e.expected.vstart != trap)
+      fail($sformatf("tb: round %0d: the model expects %s, not a trap at %0d", round,
+                     cpl_str(e.expected), trap));
+
+    // Every byte at and above the trap element holds the old group
+    for (int r = 0; r < regs; r++)
+      for (int k = 0; k < 64; k++)
+        if ((r * 64 + k) / ebytes >= trap && ref_arch[8+r][k*8+:8] != old[r][k*8+:8])
+          fail($sformatf("round %0d: v%0d byte %0d (element %0d, trap at %0d) = %02h after the trap, old value %02h",
+                         round, 8 + r, k, (r * 64 + k) / ebytes, trap, ref_arch[8+r][k*8+:8],
+                         old[r][k*8+:8]));
+
+    // Active elements above the trap on line X were first written with memory data
+    for (int i = trap + 1; i < 8; i++) begin
+      longint unsigned pa;
+      bit seen = 0;
+      if ((pair && i == trap + 1) || !(op.vm || mask[i])) continue;
+      void'(translate(base + values[i], 0, pa));
+      foreach (probe_vrfw[n]) begin
+        bit match = probe_vrfw[n].reg_num == vd + (i * ebytes) / 64 && probe_vrfw[n].at < cpl_at;
+        for (int b = 0; b < ebytes; b++) begin
+          int k = (i * ebytes + b) % 64;
+          if (!probe_vrfw[n].be[k] || probe_vrfw[n].data[k*8+:8] != ref_rd(pa + longint'(b))) match = 0;
+        end
+        if (match) seen = 1;
+      end
+      if (seen) loaded++;
+    end
+    loaded_above += loaded;
+
+    // The handler clears the fault and the gather resumes at the trap element
+    if (kind == 0) map_region(hole, 1);
+    else rd_err.delete();
+    drain();
+    op.vstart = trap;
+    push(op);
+    wait_ops_done();
+    for (int i = trap; i < vl; i++) begin
+      longint unsigned pa;
+      if (!(op.vm || mask[i])) continue;
+      void'(translate(base + values[i], 0, pa));
+      for (int b = 0; b < ebytes; b++) begin
+        int pos = i * ebytes + b;
+        if (ref_arch[8+pos/64][(pos%64)*8+:8] != ref_rd(pa + longint'(b)))
+          fail($sformatf("round %0d: element %0d byte %0d = %02h after the resume, expected %02h",
+                         round, i, b, ref_arch[8+pos/64][(pos%64)*8+:8], ref_rd(pa + longint'(b))));
+      end
+    end
+    info($sformatf("round %0d: %s trap at %0d (%s), %0d elements above it loaded before the restore",
+                   round, op_str(op), trap, (kind == 0) ? "page fault" : "read error", loaded));
+  end
+  if (loaded_above == 0)
+    fail("tb: no element above a trap was loaded before the restore, so no restore was seen");
+endtask
+
 // Design review R1: the contract checker must fire on a bad dispatch sequence.
 // A run that reaches its end has failed; the runner expects the checker's error.
 task automatic test_contract_violation(bit write_after_read);
@@ -2068,6 +2400,133 @@ task automatic test_strided_store_remap();
     map_region(page, 2);
     drain();
   end
+endtask
+
+// S3 with the page cache emptied between the check and the perform pass of a
+// strided store across two pages. Two strided loads wait in the op table
+// behind an older store whose B is held, so they run only after the check
+// and translate sixteen other pages. A perform pass that translated again
+// would then have to ask the TLB, and it would get the new frames.
+task automatic test_strided_store_remap_evicted();
+  int eews[4] = '{8, 16, 32, 64};
+  int hold = 1200;
+  list_models();
+  redispatch_percent = 0;
+  for (int round = 0; round < 8; round++) begin
+    int eew = eews[round%4];
+    int ebytes = eew / 8;
+    int vl = vlmax(eew, 8);
+    longint unsigned stride = longint'(ebytes * (3 + $urandom_range(5)) + (round / 4));
+    longint unsigned span = longint'(vl - 1) * stride + longint'(ebytes);
+    longint unsigned page = REGION_VA + longint'((2 + (round % 4) * 3) * PAGE);
+    longint unsigned base = page + longint'(PAGE) - span / 2;
+    longint unsigned older_va = REGION_VA + 14 * PAGE + 64'd64 * longint'(round);
+    longint unsigned vpns[2] = '{page >> 12, (page >> 12) + 1};
+    longint unsigned new_ppns[2];
+    longint unsigned pa, hold_line, done_at;
+    bit fill_pages[longint unsigned];
+    int spins, store_seq, aw_after;
+    bit aw_seen;
+    op_t older, fill_a, fill_b, st;
+
+    wait_ops_done();
+    drain();
+    wr_hold.delete();
+    set_arch(8, random_vreg());
+    if (round >= 4) begin
+      vreg_t mask = random_vreg();
+      mask[0] = 1;
+      mask[vl-1] = 1;
+      set_arch(0, mask);
+    end
+    older = mk_op(1, UMOP_NORMAL, 64, 64, 8, 8, 0, 1, 0, 0, older_va, 20);
+    fill_a = mk_list(0, 2, 64, 64, 8, 0, 8, 0, 1, 0, 0, REGION_VA + 16 * PAGE + 64'd64 * longint'(round),
+                     longint'(PAGE + 64), 16, 24);
+    fill_b = mk_list(0, 2, 64, 64, 8, 0, 8, 0, 1, 0, 0, REGION_VA + 24 * PAGE + 64'd128,
+                     longint'(PAGE + 128), 24, 24);
+    st = mk_list(1, 2, eew, eew, 8, 0, vl, 0, round < 4, 0, 0, base, stride, 8, 24);
+    void'(translate(older_va, 1, pa));
+    hold_line = pa >> 6;
+    wr_hold[hold_line] = hold;
+
+    // The older store performs and its B is held
+    u_axi.aw_log.delete();
+    u_axi.b_log.delete();
+    u_axi.log_events = 1;
+    push(older);
+    spins = 0;
+    do begin
+      @(posedge clk);
+      aw_seen = 0;
+      foreach (u_axi.aw_log[n]) if (u_axi.aw_log[n].line == hold_line) aw_seen = 1;
+    end while (!aw_seen && ++spins < 2000);
+    if (!aw_seen) fail($sformatf("tb: round %0d: no AW of the older store", round));
+
+    // The loads wait behind it while the strided store is checked
+    commit_hold = 1;
+    store_seq = seq_next + 2;
+    push(fill_a);
+    push(fill_b);
+    push(st);
+    spins = 0;
+    while (!(rob_find_seq(store_seq) >= 0 && rob[rob_find_seq(store_seq)].completed) && spins < 1000) begin
+      @(posedge clk);
+      spins++;
+    end
+    if (spins >= 1000)
+      fail($sformatf("round %0d: the strided store did not complete while loads waited behind an older store",
+                     round));
+    if (rob[rob_find_seq(store_seq)].got.trap) fail("tb: the store to remap trapped");
+    foreach (u_axi.b_log[n])
+      if (u_axi.b_log[n].line == hold_line)
+        fail($sformatf("tb: round %0d: the older store's B came before the strided store completed", round));
+    done_at = now;
+    tlb_log.delete();
+    log_tlb = 1;
+
+    // Remap without a fence; the loads then fill the page cache with other pages
+    foreach (vpns[j]) begin
+      new_ppns[j] = REGION_PPN + 64'h3000 + longint'(round * 2 + j);
+      map_page(vpns[j], new_ppns[j]);
+    end
+    spins = 0;
+    while (spins < hold + 3000) begin
+      int a = rob_find_seq(store_seq - 2);
+      int b = rob_find_seq(store_seq - 1);
+      if (a >= 0 && b >= 0 && rob[a].completed && rob[b].completed) break;
+      @(posedge clk);
+      spins++;
+    end
+    if (spins >= hold + 3000) fail($sformatf("round %0d: the loads behind the older store did not complete",
+                                             round));
+    foreach (tlb_log[n])
+      if (tlb_log[n].vpn >= (REGION_VA >> 12) + 16 && tlb_log[n].vpn < (REGION_VA >> 12) + 32)
+        fill_pages[tlb_log[n].vpn] = 1;
+    if (fill_pages.num() < 16)
+      fail($sformatf("tb: round %0d: the loads translated %0d pages after the store's check, expected 16",
+                     round, fill_pages.num()));
+    aw_after = u_axi.aw_log.size();
+    commit_hold = 0;
+    drain();
+    log_tlb = 0;
+    u_axi.log_events = 0;
+
+    foreach (tlb_log[n])
+      foreach (vpns[j])
+        if (tlb_log[n].vpn == vpns[j])
+          fail($sformatf("round %0d: TLB request for page %h of a checked strided store at cycle %0d (completed at %0d)",
+                         round, vpns[j], tlb_log[n].at, done_at));
+    if (u_axi.aw_log.size() == aw_after) fail($sformatf("round %0d: the committed store sent no write", round));
+    foreach (new_ppns[j])
+      for (int l = 0; l < 64; l++)
+        if (axi_mem.exists((new_ppns[j] << 6) + longint'(l)))
+          fail($sformatf("round %0d: write to line %h of the new frame", round,
+                         ((new_ppns[j] << 6) + longint'(l)) << 6));
+    info($sformatf("round %0d: %s completed at cycle %0d, %0d pages translated before its commit, %0d writes",
+                   round, op_str(st), done_at, fill_pages.num(), u_axi.aw_log.size() - aw_after));
+    map_region(page, 2);
+  end
+  wr_hold.delete();
 endtask
 
 // Random mixes of list ops with every built kind, kills, faults, read errors,
@@ -2984,6 +3443,7 @@ task automatic run_test(string name);
     "store_trap_partial_load": {which, arg0} = {32'd25, 32'd0};
     "store_trap_partial_load_alias": {which, arg0} = {32'd25, 32'd1};
     "late_fault_after_timeout": which = 26;
+    "timeout_then_late_fault": which = 76;
     "kill_meets_completion": which = 27;
     "load_remap_after_check": {which, arg0} = {32'd28, 32'd0};
     "load_fault_at_check_then_mapped": {which, arg0} = {32'd28, 32'd1};
@@ -3020,6 +3480,7 @@ task automatic run_test(string name);
     "seg8_vstart": {which, arg0} = {32'd35, 32'd0};
     "ordered_scatter_dup_gather": which = 36;
     "gather_trap_vd_is_vs2": which = 37;
+    "gather_trap_vd_is_vs2_shared_line": which = 56;
     "contract_violation_expected": {which, arg0} = {32'd38, 32'd0};
     "contract_war_expected": {which, arg0} = {32'd38, 32'd1};
     "porta_contention": which = 39;
@@ -3028,6 +3489,7 @@ task automatic run_test(string name);
     "scatter_nothing": which = 42;
     "ro_scatter": which = 43;
     "strided_store_remap": which = 44;
+    "strided_store_remap_evicted": which = 57;
     "random_gather": {which, arg0, arg1} = {32'd45, 32'd600, 32'd0};
     "random_scatter": {which, arg0, arg1} = {32'd45, 32'd600, 32'd1};
     "perf_gather_random": {which, arg0, arg1, arg2, arg3} = {32'd46, 32'd0, 32'd64, 32'd0, 32'd2};
@@ -3063,6 +3525,8 @@ task automatic run_test(string name);
     "ecc_rb_empty_behind_carry": which = 739;
     "read_wdog_bound": which = 721;
     "write_timeout": which = 722;
+    "read_wdog_exact_bound": which = 740;
+    "write_wdog_exact_bound": which = 741;
     "ecc_sd": which = 723;
     "ecc_oi_mask": {which, arg0} = {32'd724, 32'd0};
     "ecc_oi_scatter": {which, arg0} = {32'd724, 32'd1};
@@ -3148,6 +3612,7 @@ bit test_body_done = 0;
 `OJV_TEST(24, test_store_remap_before_perform())
 `OJV_TEST(25, test_store_trap_partial_load(test_a0))
 `OJV_TEST(26, test_late_fault_after_timeout())
+`OJV_TEST(76, test_timeout_then_late_fault())
 `OJV_TEST(27, test_kill_meets_completion())
 `OJV_TEST(28, test_checked_load(test_a0))
 `OJV_TEST(60, test_pm_g1_ordered_timeout_next_ar())
@@ -3169,6 +3634,7 @@ bit test_body_done = 0;
 `OJV_TEST(35, test_seg8_vstart(test_a0))
 `OJV_TEST(36, test_ordered_scatter_dup_gather())
 `OJV_TEST(37, test_gather_trap_vd_is_vs2())
+`OJV_TEST(56, test_gather_trap_vd_is_vs2_shared_line())
 `OJV_TEST(38, test_contract_violation(test_a0))
 `OJV_TEST(39, test_porta_contention())
 `OJV_TEST(40, test_ordered_gather_no_overtake())
@@ -3176,6 +3642,7 @@ bit test_body_done = 0;
 `OJV_TEST(42, test_scatter_nothing())
 `OJV_TEST(43, test_ro_scatter())
 `OJV_TEST(44, test_strided_store_remap())
+`OJV_TEST(57, test_strided_store_remap_evicted())
 `OJV_TEST(45, test_random_list(test_a0, test_a1))
 `OJV_TEST(46, test_perf_gather(test_a0, test_a1, test_a2, test_a3))
 `OJV_TEST(47, test_perf_kill(test_a0))
@@ -3197,6 +3664,8 @@ bit test_body_done = 0;
 `OJV_TEST(739, test_ecc_rb_empty_behind_carry())
 `OJV_TEST(721, test_read_wdog_bound())
 `OJV_TEST(722, test_write_timeout())
+`OJV_TEST(740, test_read_wdog_exact_bound())
+`OJV_TEST(741, test_write_wdog_exact_bound())
 `OJV_TEST(723, test_ecc_sd())
 `OJV_TEST(724, test_ecc_oi(test_a0))
 `OJV_TEST(725, test_bresp_log())
@@ -4255,6 +4724,130 @@ task automatic test_write_timeout();
                        round, target << 6, aw_events[k].at, late_b));
     expect_status(32'h1, $sformatf("round %0d", round));
   end
+  reg_wr(REG_WR_WDOG, 32'h1000);
+endtask
+
+// The read watchdog at the limits of its window. A beat exactly L cycles after
+// its AR is on time, and a beat L + L/4 + 9 cycles after it comes one cycle
+// after the latest timeout, so it is an access fault. A timeout one cycle past
+// the bound would meet that beat, and the beat would count.
+task automatic test_read_wdog_exact_bound();
+  int eews[4] = '{8, 16, 32, 64};
+  ecc_setup(0);
+  u_axi.rd_min_latency = 2;
+  u_axi.rd_max_latency = 6;
+  for (int round = 0; round < 40; round++) begin
+    int limit = (round < 8) ? 12 + round : 20 + $urandom_range(480);
+    int bound = limit + limit / 4 + 8;
+    bit late = round % 2 == 0;
+    int eew = eews[(round/2)%4];
+    int ebytes = eew / 8;
+    int elem, delay, want;
+    longint unsigned base = region_addr($urandom_range(REGION_PAGES * PAGE - 1200));
+    longint unsigned pa, line, ar_at;
+    op_t op = us_op(0, eew, eew, 64, $urandom_range(1), $urandom_range(1), $urandom_range(1),
+                    base);
+    vreg_t mask = random_vreg();
+    elog_t entries[$];
+    int dropped;
+
+    ecc_round_start();
+    op.vl = vlmax(eew, 64);
+    if (round % 8 >= 6) op.umop = UMOP_FOF;
+    // Under the shortest limits the held line is the last one read, so no other beat meets it
+    elem = (round < 8) ? op.vl - 1 : $urandom_range(op.vl - 1);
+    mask[elem] = 1;
+    set_arch(0, mask);
+    reg_wr(REG_RD_WDOG, 32'(limit));
+    void'(translate(base + longint'(elem * ebytes), 0, pa));
+    line = pa >> 6;
+    rd_hold.delete();
+    rd_timeout.delete();
+    if (late) rd_timeout[line] = bound;
+    else rd_hold[line] = limit - 1;
+    want = late ? bound + 1 : limit;
+
+    probe_start();
+    repeat ($urandom_range(limit / 4 + 1)) @(posedge clk);
+    push(op);
+    wait_ops_done();
+    drain();
+    probe_stop();
+    delay = probe_response(0, line, ar_at);
+    if (delay != want)
+      fail($sformatf("tb: round %0d: the beat of line %h came %0d cycles after its AR, intended %0d",
+                     round, line << 6, delay, want));
+    elog_drain(entries, dropped);
+    if (entries.size() != 0)
+      fail($sformatf("round %0d: log%s after a read timeout", round, elog_str(entries)));
+    info($sformatf("round %0d: RD_WDOG %0d, beat %0d cycles after the AR of line %h (%s)", round,
+                   limit, delay, line << 6, late ? "one past the bound" : "at the limit"));
+  end
+  rd_hold.delete();
+  rd_timeout.delete();
+  reg_wr(REG_RD_WDOG, 32'h1000);
+endtask
+
+// The write watchdog at the limits of its window. A B exactly L cycles after
+// its AW logs nothing. A B L + L/4 + 9 cycles after it comes one cycle after
+// the latest timeout, so the timeout is logged once with line and AWID, irq
+// rises in the cycle after the bound at the latest, and the late B adds nothing.
+task automatic test_write_wdog_exact_bound();
+  ecc_setup(0);
+  u_axi.wr_min_latency = 2;
+  u_axi.wr_max_latency = 6;
+  for (int round = 0; round < 32; round++) begin
+    int limit = (round < 8) ? 12 + round : 20 + $urandom_range(480);
+    int bound = limit + limit / 4 + 8;
+    bit late = round % 2 == 0;
+    int lines = 1 << $urandom_range(2);
+    int target_k = $urandom_range(lines - 1);
+    int delay, want, aw_id = -1;
+    longint unsigned base = region_addr(PAGE * (2 + round % 16) + 64 * $urandom_range(50));
+    longint unsigned pa, target, aw_at;
+    op_t st = mk_op(1, UMOP_NORMAL, 64, 64, 8 * lines, 8 * lines, 0, 1, 0, 0, base, 8);
+    elog_t entries[$];
+    int dropped;
+
+    ecc_round_start();
+    for (int r = 8; r < 12; r++) set_arch(r, random_vreg());
+    reg_wr(REG_WR_WDOG, 32'(limit));
+    void'(translate(base + 64'd64 * longint'(target_k), 1, pa));
+    target = pa >> 6;
+    wr_hold.delete();
+    wr_hold[target] = late ? bound : limit - 1;
+    want = late ? bound + 1 : limit;
+
+    probe_start();
+    repeat ($urandom_range(limit / 4 + 1)) @(posedge clk);
+    push(st);
+    wait_ops_done();
+    drain();
+    probe_stop();
+    delay = probe_response(1, target, aw_at);
+    if (delay != want)
+      fail($sformatf("tb: round %0d: the B of line %h came %0d cycles after its AW, intended %0d",
+                     round, target << 6, delay, want));
+    foreach (probe_aw[k]) if (probe_aw[k].line == target && aw_id < 0) aw_id = probe_aw[k].id;
+
+    elog_drain(entries, dropped);
+    if (late) begin
+      if (entries.size() != 1 || entries[0].cause != 3 || entries[0].addr != target << 6 ||
+          !entries[0].id_valid || entries[0].id != aw_id)
+        fail($sformatf("round %0d: log%s, expected one entry of cause 3 at %h with AWID %0d",
+                       round, elog_str(entries), target << 6, aw_id));
+      if (probe_irq_at <= aw_at + longint'(limit) || probe_irq_at > aw_at + longint'(bound) + 1)
+        fail($sformatf("round %0d: irq rose %0d cycles after the AW with WR_WDOG %0d, expected %0d to %0d",
+                       round, probe_irq_at - aw_at, limit, limit + 1, bound + 1));
+    end else if (entries.size() != 0 || probe_irq_at != 0)
+      fail($sformatf("round %0d: log%s and irq %0s for a B at the limit", round, elog_str(entries),
+                     (probe_irq_at != 0) ? "raised" : "low"));
+    expect_status(late ? 32'h1 : 32'h0, $sformatf("round %0d", round));
+    info($sformatf("round %0d: WR_WDOG %0d, B %0d cycles after the AW of line %h, irq %0s", round,
+                   limit, delay, target << 6,
+                   (probe_irq_at != 0) ? $sformatf("%0d cycles after it", probe_irq_at - aw_at) : "low"));
+  end
+  wr_hold.delete();
   reg_wr(REG_WR_WDOG, 32'h1000);
 endtask
 

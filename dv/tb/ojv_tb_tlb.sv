@@ -21,6 +21,7 @@ module ojv_tb_tlb (
   int max_latency = 1;
   int miss_percent = 0;  // random miss-retry replies
   bit first_miss_per_page = 0;  // every page misses once, then always hits
+  int page_latency[longint unsigned];  // latency of every request for these pages
 
   typedef struct {
     longint unsigned vpn;
@@ -63,7 +64,8 @@ module ojv_tb_tlb (
         requests_total++;
         req.vpn   = m_tlb_vpn;
         req.store = m_tlb_store;
-        req.due   = cycle + longint'(pick_latency()) - 1;
+        if (page_latency.exists(m_tlb_vpn)) req.due = cycle + longint'(page_latency[m_tlb_vpn]) - 1;
+        else req.due = cycle + longint'(pick_latency()) - 1;
         if (req.due <= last_due) req.due = last_due + 1;
         last_due = req.due;
         requests.push_back(req);
