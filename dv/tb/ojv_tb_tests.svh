@@ -2733,7 +2733,7 @@ task automatic test_writes_in_flight();
                    wif_peak, WRITES_MAX));
 endtask
 
-// Reference model of list ops against cases worked by hand from the
+// Reference model of list ops against expected values derived from the
 // specification; no op reaches the LSU
 task automatic test_ref_model_list();
   op_t op;

@@ -691,7 +691,7 @@ module tb_ojv_agu_elem;
     int errs;
     expect_pieces(chk);
     if (chk.poison_exp != want)
-      fail($sformatf("%s: model poisons element %0d, worked by hand %0d", name, chk.poison_exp, want
+      fail($sformatf("%s: model poisons element %0d, expected %0d", name, chk.poison_exp, want
            ));
     run_one(chk);
     if (want >= 0 && !chk.poison_seen) fail($sformatf("%s: no poison report", name));
