@@ -402,9 +402,12 @@ A reduced size shrinks only counts and widths (VLEN, read IDs, write-tracker ent
    * - ``disp``, ``ord``, ``xlat``, ``rtrk``, ``regs``
      - the unit
      - product
-   * - ``agu_contig``, ``agu_elem``, ``agu_coal``, ``agu_lfill``, ``agu_elem_rest``, ``agu_porta``
+   * - ``agu_contig``, ``agu_coal``, ``agu_lfill``, ``agu_elem_rest``, ``agu_porta``
      - the parts of ``ojv_agu``
      - product
+   * - ``agu_elem``
+     - the element engine of ``ojv_agu``
+     - VLEN 128 (61,123 cells after synthesis at VLEN 512)
    * - ``cpl_arb``
      - the completion arbiter
      - product
@@ -422,7 +425,7 @@ Hold repair
 
 The SDC's 50 ps minimum input delay is well below the insertion delay of a unit's clock tree, so every flop and macro pin fed straight from an input port fails hold after CTS and needs a chain of hold buffers. The flow's ``repair_timing`` inserts hold buffers for at most 20% of the instances (its ``-max_buffer_percent`` default) and then stops with RSZ-0060, which fails the CTS step. That happened in two earlier runs. In ``agu_lfill`` 556 endpoints failed hold by up to 69 ps, most of them ``op_mask`` flops loaded straight from the ports, and CTS stopped after 1,106 buffers. In ``rtrk`` 4,123 endpoints failed by up to 312 ps, at the write-data pins of the descriptor RAM and at input flops, and CTS stopped after 6,359 buffers.
 
-We therefore raise the limit to 50% for every ``repair_timing`` of the CTS and global-route steps. ``syn/hold_repair.tcl`` wraps the flow's ``repair_timing_helper`` so that it adds ``-max_buffer_percent 50``, and ``syn/config.mk`` names that file as the flow's ``PRE_CTS_TCL`` and ``PRE_GLOBAL_ROUTE_TCL`` hooks (``make synth`` and ``make pnr`` copy it next to the config). The limit only bounds the effort of the repair. The clock, the port delays and the rest of the flow settings stay as they were. With it, CTS of ``agu_lfill`` met hold with 1,598 buffers.
+We therefore raise the limit for every ``repair_timing`` of the CTS and global-route steps, first to 50% and then to 100% of the instances. ``syn/hold_repair.tcl`` wraps the flow's ``repair_timing_helper`` so that it adds ``-max_buffer_percent``, and ``syn/config.mk`` names that file as the flow's ``PRE_CTS_TCL`` and ``PRE_GLOBAL_ROUTE_TCL`` hooks (``make synth`` and ``make pnr`` copy it next to the config). The limit only bounds the effort of the repair. The clock, the port delays and the rest of the flow settings stay as they were. With 50%, CTS of ``agu_lfill`` met hold with 1,598 buffers. ``rtrk`` still stopped at 50%: its AXI read data goes from the ports through one input buffer into the write data of the reassembly macros, whose clock arrives about 355 ps after the edge at the slow corner (390 ps at its flops), and after 15,899 buffers hold was still at -71.2 ps. At 100% CTS met hold with 18,205 buffers, but the detailed placement that follows the repair inside the CTS step could not place all of them (DPL-0036), so ``rtrk`` is listed as missed after these two attempts. Registering the read data before the macros would not help, because the input flops need the same chains.
 
 The runs of ``regs``, ``cpl_arb``, ``disp`` and ``agu_porta`` (RTL d95127f) and of ``ord`` (RTL abfea54) were made before this change. None of them reached the old limit (``regs`` inserted 193 hold buffers, ``disp`` 5, ``ord`` 4,484, ``cpl_arb`` and ``agu_porta`` none), so the new limit would not have changed them. Their units' files are the same on this release's RTL (``git diff`` of each unit's files against the commit it ran on is empty), so their results stand.
 
@@ -431,7 +434,7 @@ The kill path of xlat
 
 The first ``xlat`` run, on the RTL of 4f2c47e, failed setup at CTS on paths from the kill port to the release outputs. With placement parasitics the path from ``kill_mask`` to ``sl_bmask`` took 1,123 ps of the 940 ps that the SDC leaves between an input and an output (-182.8 ps), and ``ld_valid``, ``wbe_issue_valid``, ``pchk_valid``, ``wbe_end_valid`` and ``abort_valid`` missed by 28 to 68 ps. CTS's setup repair got no further than -39.6 ps on 83 endpoints, so the run was stopped there. In ``ojv_xlat_rel`` a kill of the head item in the same cycle cleared its ``head_live``, which steered the whole release decision, so the kill went through the tag lookup, the release logic and then the fan-out of the 64-bit byte mask and the fault fields.
 
-A change is being laid out that is not in this release, because it has not run the whole top-level list or a layout to the end. In it the release decision takes the head as it stood before this cycle's kill (``head_held`` from ``ojv_xlat_pend``), and a kill of the head in the same cycle, looked up from the head's own tag or entry, overrules it afterwards. It pops the head and clears every valid of the release and the fault-state update, which is what the old code did for a killed head. The byte mask and the fault fields no longer depend on the kill, so the fault fields may be nonzero with their valid low in that cycle. The check queue computes its own ``head_live`` from ``head_held`` as before. Yosys (``equiv_make``, ``equiv_simple`` and ``equiv_induct`` on the old and new ``ojv_xlat_rel``, which no make target runs) proved every register and every other output equal. What stayed unproven is the fault state behind the six fault outputs. The 65 top-level runs of the kill, fault, translation and random tests that touch ``xlat`` passed (``dv/run_tests.sh`` with a list of those lines of ``dv/tests/list.txt``), and the whole list was not run. With placement parasitics the kill paths of the second run have at least +175 ps, and CTS's setup repair ended at +2.3 ps on a path from a register to ``pchk_valid``.
+A change was tried outside this tree, and it is not in it, because it has not run the whole top-level list and its layout did not finish. In it the release decision takes the head as it stood before this cycle's kill (``head_held`` from ``ojv_xlat_pend``), and a kill of the head in the same cycle, looked up from the head's own tag or entry, overrules it afterwards. It pops the head and clears every valid of the release and the fault-state update, which is what the old code did for a killed head. The byte mask and the fault fields no longer depend on the kill, so the fault fields may be nonzero with their valid low in that cycle. The check queue computes its own ``head_live`` from ``head_held`` as before. Yosys (``equiv_make``, ``equiv_simple`` and ``equiv_induct`` on the old and new ``ojv_xlat_rel``, which no make target runs) proved every register and every other output equal. What stayed unproven is the fault state behind the six fault outputs. The 65 top-level runs of the kill, fault, translation and random tests that touch ``xlat`` passed (``dv/run_tests.sh`` with a list of those lines of ``dv/tests/list.txt``), and the whole list was not run. With placement parasitics the kill paths of the second run have at least +175 ps, and CTS's setup repair ended at +2.3 ps on a path from a register to ``pchk_valid``.
 
 Results
 ~~~~~~~
@@ -505,9 +508,9 @@ Every figure below is from ``make pnr-RUN`` and the output of ``syn/pnr_check.py
      - 107 min
      - pass
 
-When these figures were taken, three more runs were still going and five had not started (the runs went at most three at a time):
+``make pnr-agu_elem_rest`` (4f2c47e, 2,507 cells after synthesis) passed in a later session: 5,245 cells, 611.3 µm², WC +352.9 / +9.5 ps, BC +682.7 / +24.2 ps, no DRC violation or unrouted net, 13 min. The other runs of that session did not pass:
 
-* ``make pnr-wb`` (4f2c47e, 47,444 cells after synthesis) was in detailed routing. CTS met hold with 5,593 buffers, and the repair after global routing left +0.5 ps of setup slack and no hold violation.
-* ``make pnr-xlat`` (the second run, 35,894 cells after synthesis, on the RTL of that change and not of this release) had started detailed routing, which waits while the ``wb`` router runs so that the two do not share the memory. CTS met hold with 9,610 buffers, and the repair after global routing left +7.8 ps of setup slack and no hold violation.
-* ``make pnr-st`` (4f2c47e, 51,711 cells after synthesis, more than the 40,000 that a run should take) was in global routing. CTS met hold with 10,583 buffers and found no setup violation.
-* ``rtrk``, ``agu_coal``, ``agu_contig``, ``agu_elem`` and ``agu_elem_rest`` had not started, so the raised hold-repair limit has not yet been seen to work on ``rtrk``.
+* ``make pnr-st`` (4f2c47e, 51,711 cells after synthesis) routed every net with no DRC violation in 174 min, and ended with 60,961 cells and 8,648.9 µm². It met WC setup (+23.6 ps), WC hold (+32.8 ps) and BC setup (+547.6 ps), and missed BC hold by 13.3 ps (TNS -48.6 ps). The failing paths run from the slot-address flops of ``ojv_st_cap_data`` straight into the write address of a slot macro. The macro's clock arrives 19 ps after the flop's, and its Liberty asks for 50 ps of hold against the flop's 54 ps from clock to output. The flow repairs hold after CTS and after global routing, with estimated parasitics, and not after detailed routing, so the skew of the routed clock is not covered. A hold margin in the repair (``HOLD_SLACK_MARGIN``) would be the next thing to try. The first ``st`` run had not left global routing when its session ended, so this is the second attempt, and ``st`` is listed as missed.
+* ``make pnr-rtrk`` (4f2c47e, 28,143 cells after synthesis) missed in CTS in both attempts, as described under Hold repair.
+* ``make pnr-wb`` (4f2c47e, 47,444 cells after synthesis) met hold in CTS with 5,593 buffers. Its detailed routing ended the first iteration with 15,695 violations and used 16.2 GB, and the out-of-memory killer stopped it in the second iteration (12,006 violations) while two other layout runs shared the machine. It has no result.
+* ``make pnr-agu_elem`` at VLEN 512 (61,123 cells after synthesis) was stopped in detailed routing at 15.6 GB, and ``syn/pnr/agu_elem.mk`` now runs the element engine at VLEN 128 (31,411 cells after synthesis). That run, ``make pnr-agu_coal`` (42,991 cells) and ``make pnr-agu_contig`` (41,941 cells) were in detailed routing at the end of the session, one router at a time to keep within the memory.

@@ -137,7 +137,7 @@ The figures below have no target. They measure the cases that the known issues n
 
 These come from the run of `make synth` on this tree, whose RTL has not changed since commit 4f2c47e (Synthesis, Results). An earlier run on the same RTL gave the same cells, area and slacks in 98 minutes on a busier machine. The netlist has no placement and no wire load. The flow also reports 266 maximum-slew and 5 maximum-capacitance violations, which synthesis does not repair. The full netlist is not laid out, and the unit runs below repair their own before routing. The worst path runs from the kill mask of `ojv_disp` to the coalescer's slot registers, between two units that the layout split puts in different runs.
 
-Layout (`make pnr`) runs unit by unit from one config and SDC at the 2350 ps clock, each run under 50,000 cells but `st` (51,711 after synthesis): `disp`, `ord`, `xlat`, `rtrk`, `regs`, the parts of `ojv_agu` and `cpl_arb` at product size, `wb` at VLEN 128 with 16 read IDs and `st` at VLEN 128 with 8 write-tracker entries (doc/synthesis.rst, Layout). Six runs of the split have finished, and each passes every check of `syn/pnr_check.py`:
+Layout (`make pnr`) runs unit by unit from one config and SDC at the 2350 ps clock (Synthesis, Layout). `disp`, `ord`, `xlat`, `rtrk`, `regs`, `cpl_arb` and the parts of `ojv_agu` other than the element engine run at product size; `wb` runs at VLEN 128 with 16 read IDs, `st` at VLEN 128 with 8 write-tracker entries and `agu_elem` at VLEN 128 (61,123 cells at product size). After synthesis every run holds fewer than 50,000 cells but `st` (51,711). Seven runs of the split have passed every check of `syn/pnr_check.py`:
 
 | Run | Cells | Area | WC setup / hold | BC setup / hold | Unrouted nets / DRC | Wall time | Make target | RTL |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -147,20 +147,23 @@ Layout (`make pnr`) runs unit by unit from one config and SDC at the 2350 ps clo
 | `agu_porta` | 97 | 10.3 µm² | +701.2 / +31.7 ps | +835.4 / +41.6 ps | 0 / 0 | 9 min | `make pnr-agu_porta` | d95127f |
 | `ord` | 31,699 | 4,422.2 µm² | +80.0 / +101.6 ps | +538.1 / +48.1 ps | 0 / 0 | 216 min | `make pnr-ord` | abfea54 |
 | `agu_lfill` | 6,757 | 801.3 µm² | +777.3 / +11.6 ps | +865.0 / +25.6 ps | 0 / 0 | 109 min | `make pnr-agu_lfill` | 4f2c47e |
+| `agu_elem_rest` | 5,245 | 611.3 µm² | +352.9 / +9.5 ps | +682.7 / +24.2 ps | 0 / 0 | 13 min | `make pnr-agu_elem_rest` | 4f2c47e |
 
-Cells leave out fill and tap cells. The files of each unit in these runs are the same as in this release, which changed only `ojv_agu_elem_setup`, `ojv_wb_place`, `ojv_ord` (before the `ord` run) and `ojv_st_cap_img`. The runs shared the 8-core machine with other flow runs and the simulation work, so their wall times are long. The first `agu_lfill` run stopped in clock tree synthesis: hold repair of the flops that take `op_mask` straight from the input ports (50 ps minimum port delay against the clock tree's insertion delay) reached the flow's default limit of hold buffers, 20% of the instances, with 556 endpoints still failing. `syn/hold_repair.tcl` raises that repair limit to 50% in clock tree synthesis and global routing for every run. It bounds only the repair effort and changes no constraint. The earlier runs never reached the old limit, so the change leaves them as they were.
+Cells are counted after layout and leave out fill and tap cells. The files of each unit in these runs are the same as in this tree, whose RTL has not changed since 4f2c47e; the earlier RTL commits differ only in `ojv_agu_elem_setup`, `ojv_wb_place`, `ojv_ord` (before the `ord` run) and `ojv_st_cap_img`. The runs shared the 8-core machine with other flow runs and the simulation work, so their wall times are long.
+
+Hold repair sets the count of most of these runs. The SDC gives every input port a minimum delay of 50 ps, against a clock tree insertion delay of 170 to 390 ps, so every flop and macro pin fed straight from a port needs a chain of hold buffers. The flow's default limit on those buffers, 20% of the instances, stopped the first `agu_lfill` run, and `syn/hold_repair.tcl` raised it for every run, first to 50% and then, for the second `rtrk` attempt, to 100%. The limit bounds only the repair effort and changes no constraint, and every run in the table inserted fewer buffers than the limit it ran with, so the raised limit leaves it as it was.
 
 The other runs have not passed:
 
 | Run | State | Make target |
 | --- | --- | --- |
-| `xlat` | missed. The run on the RTL of this release stopped in clock tree synthesis with WC setup at -39.6 ps after repair, on a path from the kill ports through the lookup of the release queue's head; an earlier run did not get past global routing. A change that keeps a kill of the head out of the release decision is being laid out, outside this release; its run had reached detailed routing with +7.8 ps of setup slack after global routing | `make pnr-xlat` |
-| `wb` | detailed routing, still running when this release was cut, with +0.5 ps of setup slack after global routing (second attempt; the first reached detailed routing before it was stopped) | `make pnr-wb` |
-| `st` | global routing, still running when this release was cut | `make pnr-st` |
-| `rtrk` | not run in this release; an earlier run stopped in clock tree synthesis at the old hold-buffer limit, and the raised limit has not been tried on it | `make pnr-rtrk` |
-| `agu_coal`, `agu_contig`, `agu_elem`, `agu_elem_rest` | not run yet | |
+| `xlat` | missed after two attempts. The run on the RTL of this tree stopped in clock tree synthesis with WC setup at -39.6 ps after repair, on a path from the kill ports through the lookup of the release queue's head; an earlier run did not get past global routing. A change that keeps a kill of the head out of the release decision was tried outside this tree and its layout did not finish, so it is not in this tree | `make pnr-xlat` |
+| `st` | missed after two attempts. The second run (60,961 cells, 8,648.9 µm², 174 min) routed every net with no DRC violation and met WC setup (+23.6 ps), WC hold (+32.8 ps) and BC setup (+547.6 ps), but missed BC hold by 13.3 ps (TNS -48.6 ps) on paths from the slot-address flops of `ojv_st_cap_data` straight into the write address of a slot macro, whose clock arrives 19 ps after the flop's and whose Liberty asks 50 ps of hold. Hold is repaired before routing and not after it, so the routed clock skew is not covered. The first run was still in global routing when its session ended | `make pnr-st` |
+| `rtrk` | missed after two attempts. The AXI read data goes from the input ports through one buffer into the write data of the reassembly macros, whose clock arrives about 355 ps after the edge at the slow corner, so 4,123 endpoints start at up to -312.3 ps of hold. With the 50% limit, clock tree synthesis stopped (RSZ-0060) after 15,899 hold buffers with hold at -71.2 ps. With the 100% limit it met hold (+0.0 ps) after 18,205 buffers, and then its detailed placement could not place the buffers (DPL-0036) | `make pnr-rtrk` |
+| `wb` | no result. Its detailed routing needed 16.2 GB and was stopped by the out-of-memory killer in its second iteration (15,695 violations after the first, 12,006 when stopped), with two other layout runs on the machine. The two runs before it were still in detailed routing when their sessions ended, the last with +0.5 ps of WC setup slack after global routing | `make pnr-wb` |
+| `agu_coal`, `agu_contig`, `agu_elem` | detailed routing at the cut | `make pnr-agu_coal`, `make pnr-agu_contig`, `make pnr-agu_elem` |
 
-`ojv_agu` whole is not laid out. At VLEN 128, the smallest size that keeps every stage, the flow's synthesis step gives 87,236 cells, well past the 50,000 that one run may hold, so its own logic (pass choice between the engines, the line-stream and fill muxes, the restore sequencing) is in no run.
+`ojv_agu` whole is not laid out. At VLEN 128, the smallest size that keeps every stage, the flow's synthesis step gives 87,236 cells, well past the 50,000 that one run may hold, so its own logic (pass choice between the engines, the line-stream and fill muxes, the restore sequencing) is in no run. Nor is the wiring of `ojv_lsu` between the units.
 
 ## CI time
 
