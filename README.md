@@ -176,8 +176,8 @@ Both runs passed every step, with 39 of 39 mutant rows killed, proved equivalent
 
 ## Known issues
 
-- Layout sign-off is not done. Six runs of the split pass (`regs`, `cpl_arb`, `disp`, `agu_porta`, `ord`, `agu_lfill`). `xlat` misses WC setup by 39.6 ps in clock tree synthesis on a path from its kill ports, after two attempts; a restructured release decision is being laid out outside this release. `wb` and `st` were still running, and `rtrk`, `agu_coal`, `agu_contig`, `agu_elem` and `agu_elem_rest` have not run in this release. `ojv_agu` whole (87,236 cells at VLEN 128) and the wiring of `ojv_lsu` between the laid-out units are in no run. A unit run gives a path that crosses the unit from an input to an output both 30% port delays; `ojv_ord`, `ojv_xlat`, `ojv_disp`, `ojv_cpl_arb` and `ojv_agu_contig` have such paths (kill and ready feed-throughs), and the `xlat` miss is one of them.
-- The RTL margin before layout is small on two cross-unit paths of `make synth`: the kill mask of `ojv_disp` to the coalescer's slot registers (+98.1 ps) and the paths from `rst_n` (+34.3 ps, +154.0 ps in the previous release). Neither is in any layout run, because each crosses the units of the split (doc/synthesis.rst).
+- Layout sign-off is not done. Seven runs of the split pass (`regs`, `cpl_arb`, `disp`, `agu_porta`, `ord`, `agu_lfill`, `agu_elem_rest`). Three are missed after two attempts each: `xlat` by 39.6 ps of WC setup in clock tree synthesis on a path from its kill ports, `st` by 13.3 ps of BC hold after routing on the write-address pins of a slot macro, and `rtrk`, whose hold repair of the AXI read data into the reassembly macros either stopped at its buffer limit (-71.2 ps) or met hold and then could not place the buffers. `wb` has no result: its detailed routing needs about 16 GB and was stopped by the out-of-memory killer beside other runs. `agu_coal`, `agu_contig` and `agu_elem` (now at VLEN 128) were in detailed routing at the cut. `ojv_agu` whole (87,236 cells at VLEN 128) and the wiring of `ojv_lsu` between the laid-out units are in no run. A unit run gives a path that crosses the unit from an input to an output both 30% port delays; `ojv_ord`, `ojv_xlat`, `ojv_disp`, `ojv_cpl_arb` and `ojv_agu_contig` have such paths (kill and ready feed-throughs), and the `xlat` miss is one of them. The hold buffers that the 50 ps minimum input delay asks for dominate the cell count of the units with wide inputs (Synthesis, Hold repair).
+- The RTL margin before layout is small on two cross-unit paths of `make synth`: the kill mask of `ojv_disp` to the coalescer's slot registers (+98.1 ps) and the paths from `rst_n` (+34.3 ps, between +13.5 and +484.7 ps in the earlier runs on other RTL, Synthesis, Results). Neither is in any layout run, because each crosses the units of the split (doc/synthesis.rst).
 - The synthesized netlist runs one directed test of 16 ops (`make netlist-test`), not the top-level testbench with its reference model and checkers, because Verilator 5.052 does not build a netlist of 513,439 cells (its module inliner grows with the square of each cell type's count) and Icarus does not run that class-based testbench (Synthesis, Netlist simulation). The netlist is not shown equivalent to the RTL by a formal check.
 - The formal proofs of the read side, completion and the store side are bounded (depths 12 to 28, doc/formal.rst), because abc pdr did not converge on them. Only the two setup-ID proofs of the AGU element engine are unbounded. `progress` runs with buffer errors at depth 26, and its failure at cycle 22 was a hang of a load whose last line a double-bit error left with no byte to write, fixed in `ojv_wb_place`. `kill` runs without buffer errors, because with them it does not reach depth 14 within its limit. The simulation twin of `progress` cannot fire on a load that never offers its completion. `dbe` covers contiguous lines only.
 - Ordered indexed loads issue one read at a time and ordered indexed stores one write at a time: `vloxei64` with random indices runs at 0.016 elements per cycle and `vsoxei64` at 0.045 (`make test`). No target covers them. Under the random tests' latencies an ordered `vloxei8` of 512 elements takes about 38,000 cycles, longer than the testbench's 20,000-cycle watchdog, which therefore allows one round trip per element of a held ordered op.
