@@ -110,7 +110,7 @@ Outside CI:
 | `vluxei64`, every 8 elements in 2 lines, LMUL 8, unmasked / masked | 2.5 elements/cycle | 2.550 / 2.550 | `make test` (`perf_gather_8in2_lmul8`, `perf_gather_8in2_lmul8_masked`) |
 | Coverage of the RTL, line / branch | 90% | 100.0% / 99.7% | `make coverage` |
 
-The streams run 96 ops under a 60-cycle read latency, a 20-cycle write response, no backpressure, a TLB that answers in 2 cycles and a core that commits each op as soon as it is done. Lines per cycle count the R (or W) beats from the first AR (or AW) to the last R (or B). The gather figures use the same memory, TLB and core.
+Every figure in this table and the next was measured again, with the same values, by the 2-core clean-clone `.ci/run` of commit 6584061 (CI time), whose RTL is that of this tree. The streams run 96 ops under a 60-cycle read latency, a 20-cycle write response, no backpressure, a TLB that answers in 2 cycles and a core that commits each op as soon as it is done. Lines per cycle count the R (or W) beats from the first AR (or AW) to the last R (or B). The gather figures use the same memory, TLB and core.
 
 The figures below have no target. They measure the cases that the known issues name, under the same memory, TLB and core.
 
@@ -170,9 +170,9 @@ The other runs have not passed:
 | Clean-clone `.ci/run`, as root with an empty HOME | Wall time | CPU time (user / system) | Commit |
 | --- | --- | --- | --- |
 | 8 cores, the machine's other jobs (layout runs, the netlist build) held at idle scheduling priority | 23 min 38 s | 7,355 s / 330 s | e6d0121 |
-| `taskset -c 0,1`, other jobs on the remaining six cores | 73 min 34 s | 8,009 s / 341 s | e702d9b |
+| `taskset -c 0,1`, the other jobs (two layout runs in detailed routing, helper builds) moved to the remaining six cores | 48 min 49 s | 5,249 s / 337 s | 6584061 |
 
-Both runs passed every step, with 39 of 39 mutant rows killed, proved equivalent or waived. The 8-core run is of the RTL and tests of this release; later commits change documents only. The 2-core run is of the commit of the mutant-step changes, before the merge of the st checker's generation checks, the two setup-ID proofs, the three `writes_32_in_flight` runs and the watchdog change of the testbench. In that run the unit testbenches took 406 s, the top-level build and its 193 runs 1,159 s, the synthesis-build run 321 s, co-simulation 36 s, the ten proofs 416 s, coverage 35 s and the mutant step 1,984 s. Against the previous release the mutant step builds without Verilator's DFG optimizer, so a row recompiles only the few C++ files that its line touches, starts each row as soon as the unmodified build of its testbench is done, and runs its four eqy proofs with one partition per net (doc/mutants.rst). The unit testbenches of st and agu_elem call their drivers once, so their C++ is smaller, and the longest unit builds start first.
+Both runs passed every step, with 39 of 39 mutant rows killed, proved equivalent or waived. The 2-core run is of this tree before the merge of five new top-level tests (ten runs) and a wording change in two testbench messages; it ran the 197 top-level runs, the macro build, co-simulation, `make gate-rtl`, the twelve proofs, coverage (100.0% of lines, 99.7% of branches, 34 of 34 cover points) and the mutant step. The CI of 8a9a413, the last landed commit, passed in 1,359 s on the CI machine. The 8-core figure above is of an earlier commit, before the netlist test, the model limit and the five new tests. An earlier 2-core run, of e702d9b on a busier machine, took 73 min 34 s.
 
 ## Known issues
 
@@ -191,4 +191,4 @@ Both runs passed every step, with 39 of 39 mutant rows killed, proved equivalent
 - Environment faults. A compliant environment answers every AR with one R beat and every AW with one B response within the watchdog limits, and every TLB request with exactly one reply, and then none of the cases below happens. Where a line waits for such a response, every later load and store line waits behind it until reset, because `xlat` releases lines in one order. A read beat that never comes makes its load trap with an access fault (cause 5) at the watchdog limit, with no log entry and no interrupt, and its read ID stays allocated until reset. If the line is ordered, the next ordered load line never issues. A B response that never comes is logged as cause 3 with the line and AWID and sets `IRQ_STATUS` [0]. Its write-tracker entry stays allocated until reset, so a later write with a strobed byte in common on that line never goes out, and neither does any later ordered write when the lost one was ordered. With `RD_WDOG` or `WR_WDOG` at 0 the op waits for its response forever, nothing is logged and no fence is accepted. A TLB reply that never comes stops every later line with nothing logged, because the port has no watchdog, and a TLB that skips one reply and answers later requests has each of those replies taken for the request before it, because a reply carries no tag. After a write timeout its store leaves the op table before the late B, so a younger load held by that store may read the line as it was before the write (Interface specification, Ordering). No test drives a lost TLB reply or a watchdog limit of 0.
 - Checker gaps. The st checker follows every op-table entry by its generation (doc/formal.rst, Store properties): an AW must carry a line item of its entry's current store, taken after that store completed and while `ord` holds it committed and performing, and every capture write, slot read and image read must belong to that store. An item left over from an earlier store of the entry and taken while the entry's current store is itself performing would still pass, because a store item carries its entry and not its generation. The check pass of a killed list store in the AGU or `xlat` is not followed, nor is any address. `make formal` proves the setup IDs of review row L8 (`a_setup_id_distinct`, `a_setup_landing_owned`) without a bound on `ojv_agu_elem_setup` alone, with the walker assumed; the data of the operands and everything after the walker are not proved. The fill generator's ID in the address pipe is not kept clear of IDs still in flight; by reasoning this can only hold back the last beat of a pass, which no test shows.
 - The equivalence proofs of mutant rows `M42` and `M44` compare the mutated register's next value only where its valid bit is set. That every read of those registers is gated by that bit is argued in doc/mutants.rst, not proved.
-- CI time. The 8-core run took 23 min 38 s and the 2-core run 73 min 34 s (CI time above). The 2-core figure is of a commit before the last test and checker merges, which add two proofs of about 30 s of CPU each, three short runs and the st checker's generation checks in every run, so the release itself has not been timed on two cores. Wall-clock limits remain on single runs (120 s per unit testbench run, 300 s per top-level run, 500 s per proof) and can fail a correct run on a starved machine: on the shared machine at `nice 10` the st unit run once took 130 s of wall time for 13 s of CPU.
+- CI time. The 2-core clean-clone run of 6584061 took 48 min 49 s and the 8-core run of e6d0121 23 min 38 s (CI time above). Neither is of the last commit, which adds ten short top-level runs. Wall-clock limits remain on single runs (120 s per unit testbench run, 300 s per top-level run, 500 s per proof) and can fail a correct run on a starved machine: on the shared machine at `nice 10` the st unit run once took 130 s of wall time for 13 s of CPU.
