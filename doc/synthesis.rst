@@ -136,7 +136,7 @@ The synthesized netlist has no placement and therefore no wire load, and its res
 Results
 -------
 
-``make synth`` was run eight times. The first three ran on the RTL before the element engine landed: first as the flow was set up, then after each of two changes to the kill filter of the completion output. The fourth ran on the RTL with the element engine, the coalescer and the list fills, before the list-store logic of ``ojv_ord``, ``ojv_xlat`` and the page list landed. The fifth ran on the RTL with the list-store logic, and a sixth run of that same RTL gave the same figures. The seventh ran on the RTL of commit cfdcca2, with SECDED on the three arrays, both watchdogs and the complete register map, before commit 6037081 added a compare with zero to the index read-ahead limit of ``ojv_agu_elem_walk``. The eighth ran on the RTL of this release (commit 4f2c47e), which removed the two paths from an input to an output, split five modules and changed the identification register. Earlier runs of this RTL did not finish, because they were stopped by the kernel for lack of memory or to free the machine. The first three took 14 to 19 minutes, the fourth to sixth about 35 minutes each and the seventh about 50 minutes on a loaded machine, most of it in ABC. The eighth took 98 minutes on a machine with a load average above 20 (88 minutes in the Yosys step, most of it in ABC, and 9 minutes for the report), and Yosys peaked at 4.9 GB.
+``make synth`` was run nine times. The ninth, in a later session on the RTL of the eighth, gave the same cells, area and slacks in 54 minutes at a peak of 4.9 GB, so the table shows the eighth only. The first three ran on the RTL before the element engine landed: first as the flow was set up, then after each of two changes to the kill filter of the completion output. The fourth ran on the RTL with the element engine, the coalescer and the list fills, before the list-store logic of ``ojv_ord``, ``ojv_xlat`` and the page list landed. The fifth ran on the RTL with the list-store logic, and a sixth run of that same RTL gave the same figures. The seventh ran on the RTL of commit cfdcca2, with SECDED on the three arrays, both watchdogs and the complete register map, before commit 6037081 added a compare with zero to the index read-ahead limit of ``ojv_agu_elem_walk``. The eighth ran on the RTL of this release (commit 4f2c47e), which removed the two paths from an input to an output, split five modules and changed the identification register. Earlier runs of this RTL did not finish, because they were stopped by the kernel for lack of memory or to free the machine. The first three took 14 to 19 minutes, the fourth to sixth about 35 minutes each and the seventh about 50 minutes on a loaded machine, most of it in ABC. The eighth took 98 minutes on a machine with a load average above 20 (88 minutes in the Yosys step, most of it in ABC, and 9 minutes for the report), and Yosys peaked at 4.9 GB.
 
 .. list-table::
    :header-rows: 1
@@ -365,7 +365,7 @@ The cell models were tried in Icarus Verilog 13 on a small netlist of a ``DFFHQN
 Results
 ~~~~~~~
 
-``make netlist-reset`` was run on the netlist of the eighth ``make synth`` run (commit 4f2c47e, 513,439 cells) under ``nice`` on a machine with a load average of about 20. ``make netlist-test`` in its present form has not been run on a full netlist yet.
+``make netlist-reset`` was run on the netlist of the eighth ``make synth`` run (commit 4f2c47e, 513,439 cells) under ``nice`` on a machine with a load average of about 20. ``make netlist-test`` was run on the netlist of the ninth ``make synth`` run, on the same RTL and with the same cell count, area and slacks, beside layout runs. A first try passed its plain run, and its ``+corrupt`` run was stopped by the out-of-memory killer, so the figures are of the second try. The progress lines of the netlist run show the same counts of completions, ARs and AWs at every 100 cycles as the RTL run.
 
 .. list-table::
    :header-rows: 1
@@ -377,6 +377,10 @@ Results
    * - ``make netlist-reset``
      - passed, 16 control outputs known in each of the 64 cycles after reset
      - 10 min (Icarus build 292 s, run 313 s)
+     - 5.1 GB
+   * - ``make netlist-test``
+     - passed: 16 ops in 408 cycles, 21 AR, 11 AW; the ``+corrupt`` run failed at cycle 28 on the flipped byte, as it must
+     - 10 min (Icarus build 259 s, run 270 s, ``+corrupt`` run 71 s)
      - 5.1 GB
 
 A copy of the reset testbench that also printed data outputs showed that the netlist really starts at X. Before the first clock edge ``s_apb_pslverr`` and ``m_cpl_tag`` were X, and after reset ``m_axi_wdata`` and ``m_vrfw_data``, which have no reset, were still X while every control output was known.
