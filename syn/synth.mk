@@ -69,7 +69,7 @@ netlist-input:
 define gate_test
 	mkdir -p $(1)
 	@start=$$(date +%s); \
-	timeout $(3) $(IVERILOG) -g2012 -s ojv_tb_gate_test -I rtl -o $(1)/tb.vvp \
+	timeout $(3) $(IVERILOG) -g2012 -s ojv_tb_gate_test -I rtl -I dv/tb -o $(1)/tb.vvp \
 	  $(2) dv/tb/ojv_tb_gate_test.sv > $(1)/compile.log 2>&1 || \
 	  { tail -n 20 $(1)/compile.log; echo "gate_test: Icarus build failed" >&2; exit 1; }; \
 	built=$$(date +%s); \
@@ -101,7 +101,7 @@ gate-rtl:
 netlist-reset: netlist-input
 	mkdir -p $(NETLIST_DIR)/reset
 	@start=$$(date +%s); \
-	timeout $(NETLIST_TIMEOUT) $(IVERILOG) -g2012 -s ojv_tb_gate_reset -I rtl -o $(NETLIST_DIR)/reset/tb.vvp \
+	timeout $(NETLIST_TIMEOUT) $(IVERILOG) -g2012 -s ojv_tb_gate_reset -I rtl -I dv/tb -o $(NETLIST_DIR)/reset/tb.vvp \
 	  $(NETLIST) $(CELL_MODELS) $(MACRO_MODELS) dv/tb/ojv_tb_gate_reset.sv \
 	  > $(NETLIST_DIR)/reset/compile.log 2>&1 || \
 	  { tail -n 20 $(NETLIST_DIR)/reset/compile.log; echo "netlist: Icarus build failed" >&2; exit 1; }; \
