@@ -327,7 +327,7 @@ Store properties
      - Concurrent SVA for Verilator
    * - ``st_commit``
      - ``kill_ent`` is exactly the set of live, uncommitted entries whose tag is in ``kill_mask``, so a kill never removes a committed store, even one whose tag a newer store already holds. A perform pass is named only for a live, committed store. Every new AW carries a line of a live, committed store of the current generation of its entry, so no killed or uncommitted store reaches AW and no line of an earlier occupant goes out after the entry is reused. AW and W of a line are first presented in the same cycle, so W carries only the lines that AW does. ``st_done`` comes only for a committed store whose end item has been taken.
-     - ``ojv_ord_chk``: ``a_kill_exact``, ``a_perform_committed``, ``a_kill_uncommitted``, ``a_nxt_perform``, ``a_st_done``. ``ojv_st_chk``: ``a_aw_store_live``, ``a_sl_store_live``, ``a_kill_not_performing``, ``a_aw_with_w``, ``a_sl_not_killed``. ``ojv_st_commit_chk``: ``a_sl_committed``.
+     - ``ojv_ord_chk``: ``a_kill_exact``, ``a_perform_committed``, ``a_kill_uncommitted``, ``a_nxt_perform``, ``a_st_done``. ``ojv_st_chk``: ``a_aw_store_live``, ``a_sl_store_live``, ``a_kill_not_performing``, ``a_aw_with_w``, ``a_sl_not_killed``. ``ojv_st_commit_chk``: ``a_sl_committed``. ``ojv_sl_gen_chk``: ``a_sl_stamped``, ``a_sl_gen_current``.
    * - ``st_wid``
      - A new AW has an AWID below ``NUM_WIDS`` that has no AW without its B. An AW holds its ID and address until AWREADY. The AWs without a B never outnumber ``NUM_WIDS``. BREADY is high.
      - ``ojv_st_chk``: ``a_aw_id_idle``, ``a_in_flight``, ``a_aw_hold``, ``a_aw_fields``, ``a_bready``, ``a_freed_by_b``.
@@ -335,11 +335,40 @@ Store properties
      - The watched line leaves at most once: either one AW with its address and a WSTRB equal to its byte mask, or one error report of ``asm_err_*`` with its line and cause 4 and no AW. One of the two has happened before ``st_done`` of its store.
      - ``ojv_st_chk``: ``a_push_in_order``, ``a_aw_in_order``, ``a_done_drained``, ``a_suppressed_no_strobe``, ``a_suppressed_reported``.
 
-The harness asserts these on its own shadows, while the SVA split them along the unit boundary. In simulation ``ojv_ord_chk`` shows that a kill names exactly the uncommitted entries and that only committed stores get a perform pass. ``ojv_st_chk`` follows each op-table entry by its generation, a count of its allocations (``st_alloc``), and keeps for the entry's current store whether it has been killed, has reported capture done, has had an item taken and has had its end item taken. Every line item is stamped with the generation of its entry when ``st`` takes it. ``a_sl_store_live`` requires the entry's current store to have completed its capture, not to have been killed and not yet to have had its end item taken, and ``a_aw_store_live`` requires that at AW the item's generation is still the entry's current one and that this store is live, completed and never killed. A kill never names a store whose perform items have started. With an in-order queue of the line items, each item leaves the assembly once with its own line and mask and then goes out once with its own strobes unless its strobes were cleared for a bad byte. ``st`` sees no commit, so ``ojv_st_commit_chk``, bound into ``ojv_lsu``, checks with ``a_sl_committed`` that every item ``st`` takes names an entry that ``ord`` holds as a committed store whose perform pass has started. Together these give the SVA form of the AW assertion of ``st_commit``: every AW carries a line of a live, committed store of the current generation of its entry.
+The harness asserts these on its own shadows, while the SVA split them along the unit boundary. In simulation ``ojv_ord_chk`` shows that a kill names exactly the uncommitted entries and that only committed stores get a perform pass. ``ojv_st_chk`` follows each op-table entry by its generation, a count of its allocations (``st_alloc``), and keeps for the entry's current store whether it has been killed, has reported capture done, has had an item taken and has had its end item taken. Every line item is stamped again with the generation of its entry when ``st`` takes it. ``a_sl_store_live`` requires the entry's current store to have completed its capture, not to have been killed and not yet to have had its end item taken, and ``a_aw_store_live`` requires that at AW the item's generation is still the entry's current one and that this store is live, completed and never killed. A kill never names a store whose perform items have started. With an in-order queue of the line items, each item leaves the assembly once with its own line and mask and then goes out once with its own strobes unless its strobes were cleared for a bad byte. ``st`` sees no commit, so ``ojv_st_commit_chk``, bound into ``ojv_lsu``, checks with ``a_sl_committed`` that every item ``st`` takes names an entry that ``ord`` holds as a committed store whose perform pass has started. Together these give the SVA form of the AW assertion of ``st_commit``: every AW carries a line of a live, committed store of the current generation of its entry.
 
 The bytes of an AW are tied to its store through the data slots. The checker stamps every capture read with the generation of its store when it is issued, on port B (``m_vrfb_valid``) and on port A (the request handshake), and requires a slot or image write (``a_slot_write_live``, ``a_img_write_live``) to come from a store of that generation that is live, not killed in that cycle or before, and owns the slot or image. It keeps the store and generation that last wrote each slot and image. ``a_slot_read_owned`` requires every slot read of the assembly for a line with strobes to hit a slot that the line's store owns and that this store's capture wrote in its current generation, and ``a_img_read_owned`` requires of every image read of the AGU that the entry's current store wrote the image. It does not ask for ownership, since a released image still holds its store's data until another store writes it. So a read or port-A response left over from a killed store fails at its write, whether or not the entry has been reused, and before any AW. The bytes that the assembly takes from its carry register are not followed, and neither are addresses.
 
-The link from a pass to its items, that the AGU and ``xlat`` pass on only the items of the pass that ``ord`` named, is assumed by the proofs. In simulation ``ojv_agu_chk`` checks that a pass is taken only while it is named and that the items of one pass are consecutive, and ``ojv_xlat_chk`` that ``xlat`` releases the items it took. An item left over from an earlier store of the entry, taken while the entry's current store is itself in its perform pass, still passes every assertion above, because a store item carries its entry and not its generation.
+The link from a pass to its items, that the AGU and ``xlat`` pass on only the items of the pass that ``ord`` named, is assumed by the proofs. In simulation ``ojv_agu_chk`` checks that a pass is taken only while it is named and that the items of one pass are consecutive, and ``ojv_xlat_chk`` that ``xlat`` releases the items it took. Neither can tell an item of the entry's current store from one left over from an earlier store of the entry, taken while the current store is itself in its perform pass, because a store item carries its entry and not its generation. Such an item passes every assertion above.
+
+``ojv_sl_gen_chk``, bound into ``ojv_lsu``, carries the generation along the line stream. It counts the allocations of each entry as ``ojv_st_chk`` does, and when the AGU takes a pass it stamps the pass with its entry, tag and kind and, for a store, that count. An item takes the stamp of its pass in the register where it is made, and from there the stamp moves with the item. Every register that holds items has a shadow in the checker, which loads in the same cycle and from the same place as the register it follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 50
+
+   * - Stage
+     - Held there
+     - How the stamp moves
+   * - Contiguous engine
+     - passes in setup stages 1 to 6 and in the walker, items in the walker's line item register
+     - by pass ID. The engine gives each pass a 3-bit ID at the take and carries it to the walker. The checker keeps the stamp of each ID, and the shadow of the line item register loads the stamp of the walker op's ID whenever the walker sends a line or end item. At most four passes wait in setup (``a_setup_slots``) and one walks, so no ID is given again while its pass is in the engine.
+   * - Element engine
+     - passes in the setup entries, the walker and the address pipe, up to the piece stream
+     - by pass order. Passes leave the engine in the order they were taken, so a beat belongs to the oldest pass that no kill has removed, and the beat with ``ps_last`` closes that pass.
+   * - Coalescer
+     - beats in the beat and skid registers, items in the eight ring slots and the output register
+     - a slot's shadow loads from the beat register's when the slot opens, and the output register's from the head slot's at every pop
+   * - ``xlat``
+     - items in the line input register and the eight slots of the line queue
+     - the input register's shadow loads at acceptance and a queue slot's at the push into it. A release reads the shadow of the head slot.
+   * - ``st``
+     - items in the assembly and the line queue, up to AW
+     - the in-order queues of ``ojv_st_chk``
+
+Kills, faults and pass ends need no rule of their own. An item that a stage drops leaves its stamp in the shadow, as it leaves its payload in the register, and nothing reads it again. Three assertions check that the shadows keep up with the design: ``a_walk_in_pass`` that the walker op is the pass taken under its ID, ``a_ps_in_pass`` that every beat the coalescer takes belongs to the oldest pass of the element engine, and ``a_lq_stamped`` that every item on the line stream carries the stamp of a pass of its own entry, tag and kind (a perform pass for a store item without ``lq_check``). Two tie the item to its store where ``st`` takes it: ``a_sl_stamped`` requires that it was made for a perform pass of its own entry, and ``a_sl_gen_current`` that this pass's generation is the entry's current one. From the take on, ``ojv_st_chk`` stamps the item again with the entry's current generation, which ``a_sl_gen_current`` has just shown to be the item's own, and ``a_aw_store_live`` compares that stamp at AW.
+
+Two parts are followed by pass only, not item by item. In the element engine the pass IDs of the setup entries and the walker are not used, because an ID is free again once the walker has moved on while beats of its pass can still be in the address pipe, so the ID of a beat does not always name its pass. In both engines the checker follows which pass is where, not the state that the engine keeps for the pass, up to the register where items are made. An item that the walker or the address pipe builds for a later pass of the same entry from state left over from an earlier pass gets the later pass's stamp and passes. It shows as a wrong address or byte mask, which only the reference model sees.
 
 We planted one fault to see these assertions fire. It is a deliberate test bug, applied to a copy of ``rtl/`` and never to the product.
 
@@ -358,6 +387,29 @@ We planted one fault to see these assertions fire. It is a deliberate test bug, 
 On this copy ``a_img_write_live`` stopped 13 of 16 top-level runs: ``random_kills`` seeds 1 to 10, ``scatter_kill`` seed 1 and ``random_scatter`` seeds 1 and 2. The first failure of ``random_kills`` seed 1 is at 1635 ns (cycle 164), image 0 of entry 2. ``kill_inflight``, ``store_tag_reuse`` and ``scatter_waits_through_kills`` passed, so no stale response reached an image in them. With the checker's errors counted instead of stopping the run (``+verilator+error+limit+100000``), the same 13 runs fired it 147 times, 2 to 23 times each, and every one of them still ended with PASS, so the reference model does not see this fault in these runs. Built with the st checker as it was before the generation checks, the copy passes all 13.
 
 In all of these firings the entry still held the killed store. A response comes two cycles after its request, and ``ord`` gives a killed entry to a new store in the cycle after the kill at the earliest, which the checker sees one cycle later. A stale response therefore meets a reused entry only when it was requested in the kill cycle and the entry is given to a new store in the very next cycle, which no run showed. So the generation compare of these assertions has not fired on a planted fault. The kill bit fired first every time.
+
+We planted a second fault to see ``a_sl_gen_current`` fire. It is also a deliberate test bug, applied to a copy of ``rtl/`` and never to the product. The line item register of the contiguous walker keeps its last item after the item has gone out. On the copy, when the walker is about to send a line of a store pass while that register still holds the last item of a store pass of the same entry and tag, and the old item's lowest element is not above the new line's, the register offers the old item once more, with its last flag cleared, and the new line waits a cycle:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 50
+
+   * - Line
+     - Old text
+     - New text
+   * - ``ojv_agu_walk.v`` 278
+     - (none, and a declaration of ``replay`` at 220)
+     - ``replay = out_free & walk_valid_reg & ~walk_killed & walk_store_reg & (lines_left != {NLINE{1'b0}}) & out_store_reg & ~out_valid_reg & out_last_reg & (out_ent_reg == walk_ent_reg) & (out_tag_reg == walk_tag_reg) & (out_elem_reg <= line_elem);``
+   * - ``ojv_agu_walk.v`` 278 and 280
+     - ``emit_line = out_free & ...``, ``emit_end = out_free & ...``
+     - ``emit_line = ~replay & out_free & ...``, ``emit_end = ~replay & out_free & ...``
+   * - ``ojv_agu_walk.v`` 357
+     - (none)
+     - ``if (replay) begin out_valid_next = 1'b1; out_last_next = 1'b0; end``
+
+The walker sends nothing in the replay cycle, so the shadow of its line item register keeps the old item's stamp. We ran the whole top-level list (197 runs) on this copy with the checkers' errors counted instead of stopping the run (``+verilator+error+limit+100000``). The replay happened in 19 runs, and ``a_sl_gen_current`` fired in each of them three cycles after the replay, when ``st`` took the old item. In ``random`` seed 4, for example, it fired at 102,325 ns (cycle 10,233) on an item of entry 0 stamped with generation 27 while the entry was at generation 28. It fired first in 15 runs. In the other 4 the old item was an end item, and with its last flag cleared ``a_end_shape`` of ``ojv_agu_chk`` fired one cycle after the replay. In 14 of the 15, ``a_slot_read_owned`` of ``ojv_st_chk`` fired two cycles after ``a_sl_gen_current``, on a slot read of the assembly. In ``random_ecc`` seed 1 no other assertion fired in the whole run. There ``a_sl_gen_current`` fired at 228,405 ns (cycle 22,841) on an item of entry 0 at generation 83 with the entry at 84, and the run ended when the reference model, which checks every AXI write as it comes, saw a strobe on a byte that no committed store still had to write. The 178 runs without a replay passed.
+
+The conditions on tag and element are in the bug so that it gets past the older checks. Two plainer forms were run first, on a list of 46 top-level runs chosen for their stores. A replay without them, in 11 runs, broke the element order of the new pass, and ``a_elem_order`` of ``ojv_agu_chk`` fired first every time. A register that kept the old item in place of the only line of a one-line store pass, in 4 runs, was caught by ``a_lq_stamped`` one cycle after the replay, because the old item's tag differed from the stamp of the walker's new pass. With the checkers as they were before ``ojv_sl_gen_chk``, three of those four runs showed no assertion and failed on the same check of the reference model, and ``random_quick`` seed 1 failed ``a_slot_read_owned``. Had the two tags been equal, that form would have passed ``ojv_sl_gen_chk`` too, because the shadows follow when a register loads and not what it holds.
 
 Store environment
 ~~~~~~~~~~~~~~~~~

@@ -182,6 +182,6 @@ Both runs passed every step, with 39 of 39 mutant rows killed, proved equivalent
 - The co-simulation runs QEMU in place of Spike, on three fault-free programs with vstart 0; traps, kills and vstart > 0 are not co-simulated (doc/cosim.rst).
 - A write to `CE_*` or to `IRQ_STATUS` [1] in the cycle of a new event keeps that cycle's count (the event wins), and a dropped cause-7 error sets only `IRQ_STATUS` [1], not [2].
 - Environment faults. A compliant environment answers every AR with one R beat and every AW with one B response within the watchdog limits, and every TLB request with one reply, and none of the cases below happens then. A B response that never comes leaves its write-tracker entry allocated until reset, and a later write that shares a strobed byte of that line never goes out (logged as cause 3, write timeout, with the line and AWID, and `IRQ_STATUS` [0] set). A read beat that never comes leaves its ID allocated in the same way (the load traps with an access fault, and no log entry is written), and an ordered gather behind it waits. With `RD_WDOG` or `WR_WDOG` at 0 such a response is waited for without limit and nothing is logged. A TLB reply that never comes is not detected, because the port has no watchdog and a reply carries no tag. After a write timeout its store leaves the op table before the late B, so a younger load held by that store may read the line as it was before the write (doc/interface.rst, Ordering). No test drives a lost TLB reply or a watchdog limit of 0.
-- Checker gaps. The st checker follows every op-table entry by its generation (doc/formal.rst, Store properties): an AW must carry a line item of its entry's current store, taken after that store completed and while `ord` holds it committed and performing, and every capture write, slot read and image read must belong to that store. An item left over from an earlier store of the entry and taken while the entry's current store is itself performing would still pass, because a store item carries its entry and not its generation. The check pass of a killed list store in the AGU or `xlat` is not followed, nor is any address. `make formal` proves the setup IDs of review row L8 (`a_setup_id_distinct`, `a_setup_landing_owned`) without a bound on `ojv_agu_elem_setup` alone, with the walker assumed; the data of the operands and everything after the walker are not proved. The fill generator's ID in the address pipe is not kept clear of IDs still in flight; by reasoning this can only hold back the last beat of a pass, which no test shows.
+- Checker gaps. The st checker follows every op-table entry by its generation (doc/formal.rst, Store properties): an AW must carry a line item of its entry's current store, taken after that store completed and while `ord` holds it committed and performing, and every capture write, slot read and image read must belong to that store. Every store item now carries the generation of its entry from the AGU's take of its perform pass, through the contiguous walker, the coalescer and `xlat`, and `st` takes it only while that generation holds the entry (`a_sl_gen_current`, doc/formal.rst, Store properties). Inside the AGU only the pass is followed up to the register where an item is made, so an item that the walker or the element engine's address pipe builds for a later pass of the same entry from state left over from an earlier pass is not caught. The checker's shadows follow when each register loads, not what it holds, so a register that keeps an old item while its engine moves on is caught only where the item's entry, tag or kind differs from its stamp (`a_lq_stamped`). doc/formal.rst gives a planted fault of each kind and what fired on it. The check pass of a killed list store in the AGU or `xlat` is not followed, nor is any address. `make formal` proves the setup IDs of review row L8 (`a_setup_id_distinct`, `a_setup_landing_owned`) without a bound on `ojv_agu_elem_setup` alone, with the walker assumed; the data of the operands and everything after the walker are not proved. The fill generator's ID in the address pipe is not kept clear of IDs still in flight; by reasoning this can only hold back the last beat of a pass, which no test shows.
 - The equivalence proofs of mutant rows `M42` and `M44` compare the mutated register's next value only where its valid bit is set. That every read of those registers is gated by that bit is argued in doc/mutants.rst, not proved.
-- CI time. The 8-core run took 23 min 38 s and the 2-core run 73 min 34 s (CI time above). The 2-core figure is of a commit before the last test and checker merges, which add two proofs of about 30 s of CPU each, three short runs and the st checker's generation checks in every run, so the release itself has not been timed on two cores. Wall-clock limits remain on single runs (120 s per unit testbench run, 300 s per top-level run, 500 s per proof) and can fail a correct run on a starved machine: on the shared machine at `nice 10` the st unit run once took 130 s of wall time for 13 s of CPU.
+- CI time. The 8-core run took 23 min 38 s and the 2-core run 73 min 34 s (CI time above). The 2-core figure is of a commit before the last test and checker merges, which add two proofs of about 30 s of CPU each, three short runs, the st checker's generation checks and the store-item generation checker in every run, so the release itself has not been timed on two cores. Wall-clock limits remain on single runs (120 s per unit testbench run, 300 s per top-level run, 500 s per proof) and can fail a correct run on a starved machine: on the shared machine at `nice 10` the st unit run once took 130 s of wall time for 13 s of CPU.
