@@ -161,7 +161,8 @@ The other runs have not passed:
 | `st` | missed after two attempts. The second run (60,961 cells, 8,648.9 µm², 174 min) routed every net with no DRC violation and met WC setup (+23.6 ps), WC hold (+32.8 ps) and BC setup (+547.6 ps), but missed BC hold by 13.3 ps (TNS -48.6 ps) on paths from the slot-address flops of `ojv_st_cap_data` straight into the write address of a slot macro, whose clock arrives 19 ps after the flop's and whose Liberty asks 50 ps of hold. Hold is repaired before routing and not after it, so the routed clock skew is not covered. The first run was still in global routing when its session ended | `make pnr-st` |
 | `rtrk` | missed after two attempts. The AXI read data goes from the input ports through one buffer into the write data of the reassembly macros, whose clock arrives about 355 ps after the edge at the slow corner, so 4,123 endpoints start at up to -312.3 ps of hold. With the 50% limit, clock tree synthesis stopped (RSZ-0060) after 15,899 hold buffers with hold at -71.2 ps. With the 100% limit it met hold (+0.0 ps) after 18,205 buffers, and then its detailed placement could not place the buffers (DPL-0036) | `make pnr-rtrk` |
 | `wb` | no result. Its detailed routing needed 16.2 GB and was stopped by the out-of-memory killer in its second iteration (15,695 violations after the first, 12,006 when stopped), with two other layout runs on the machine. The two runs before it were still in detailed routing when their sessions ended, the last with +0.5 ps of WC setup slack after global routing | `make pnr-wb` |
-| `agu_coal`, `agu_contig`, `agu_elem` | detailed routing at the cut | `make pnr-agu_coal`, `make pnr-agu_contig`, `make pnr-agu_elem` |
+| `agu_coal`, `agu_contig` | no result. Both met hold in clock tree synthesis and reached detailed routing, which runs one router at a time to keep within the memory, and both were stopped there to leave the memory to the final CI check | `make pnr-agu_coal`, `make pnr-agu_contig` |
+| `agu_elem` | detailed routing at the cut (VLEN 128) | `make pnr-agu_elem` |
 
 `ojv_agu` whole is not laid out. At VLEN 128, the smallest size that keeps every stage, the flow's synthesis step gives 87,236 cells, well past the 50,000 that one run may hold, so its own logic (pass choice between the engines, the line-stream and fill muxes, the restore sequencing) is in no run. Nor is the wiring of `ojv_lsu` between the units.
 
@@ -176,7 +177,7 @@ Both runs passed every step, with 39 of 39 mutant rows killed, proved equivalent
 
 ## Known issues
 
-- Layout sign-off is not done. Seven runs of the split pass (`regs`, `cpl_arb`, `disp`, `agu_porta`, `ord`, `agu_lfill`, `agu_elem_rest`). Three are missed after two attempts each: `xlat` by 39.6 ps of WC setup in clock tree synthesis on a path from its kill ports, `st` by 13.3 ps of BC hold after routing on the write-address pins of a slot macro, and `rtrk`, whose hold repair of the AXI read data into the reassembly macros either stopped at its buffer limit (-71.2 ps) or met hold and then could not place the buffers. `wb` has no result: its detailed routing needs about 16 GB and was stopped by the out-of-memory killer beside other runs. `agu_coal`, `agu_contig` and `agu_elem` (now at VLEN 128) were in detailed routing at the cut. `ojv_agu` whole (87,236 cells at VLEN 128) and the wiring of `ojv_lsu` between the laid-out units are in no run. A unit run gives a path that crosses the unit from an input to an output both 30% port delays; `ojv_ord`, `ojv_xlat`, `ojv_disp`, `ojv_cpl_arb` and `ojv_agu_contig` have such paths (kill and ready feed-throughs), and the `xlat` miss is one of them. The hold buffers that the 50 ps minimum input delay asks for dominate the cell count of the units with wide inputs (Synthesis, Hold repair).
+- Layout sign-off is not done. Seven runs of the split pass (`regs`, `cpl_arb`, `disp`, `agu_porta`, `ord`, `agu_lfill`, `agu_elem_rest`). Three are missed after two attempts each: `xlat` by 39.6 ps of WC setup in clock tree synthesis on a path from its kill ports, `st` by 13.3 ps of BC hold after routing on the write-address pins of a slot macro, and `rtrk`, whose hold repair of the AXI read data into the reassembly macros either stopped at its buffer limit (-71.2 ps) or met hold and then could not place the buffers. `wb` has no result: its detailed routing needs about 16 GB and was stopped by the out-of-memory killer beside other runs. `agu_coal` and `agu_contig` were stopped in detailed routing and have no result, and `agu_elem` (now at VLEN 128) was in detailed routing at the cut. `ojv_agu` whole (87,236 cells at VLEN 128) and the wiring of `ojv_lsu` between the laid-out units are in no run. A unit run gives a path that crosses the unit from an input to an output both 30% port delays; `ojv_ord`, `ojv_xlat`, `ojv_disp`, `ojv_cpl_arb` and `ojv_agu_contig` have such paths (kill and ready feed-throughs), and the `xlat` miss is one of them. The hold buffers that the 50 ps minimum input delay asks for dominate the cell count of the units with wide inputs (Synthesis, Hold repair).
 - The RTL margin before layout is small on two cross-unit paths of `make synth`: the kill mask of `ojv_disp` to the coalescer's slot registers (+98.1 ps) and the paths from `rst_n` (+34.3 ps, between +13.5 and +484.7 ps in the earlier runs on other RTL, Synthesis, Results). Neither is in any layout run, because each crosses the units of the split (doc/synthesis.rst).
 - The synthesized netlist runs one directed test of 16 ops (`make netlist-test`), not the top-level testbench with its reference model and checkers, because Verilator 5.052 does not build a netlist of 513,439 cells (its module inliner grows with the square of each cell type's count) and Icarus does not run that class-based testbench (Synthesis, Netlist simulation). The netlist is not shown equivalent to the RTL by a formal check.
 - The formal proofs of the read side, completion and the store side are bounded (depths 12 to 28, doc/formal.rst), because abc pdr did not converge on them. Only the two setup-ID proofs of the AGU element engine are unbounded. `progress` runs with buffer errors at depth 26, and its failure at cycle 22 was a hang of a load whose last line a double-bit error left with no byte to write, fixed in `ojv_wb_place`. `kill` runs without buffer errors, because with them it does not reach depth 14 within its limit. The simulation twin of `progress` cannot fire on a load that never offers its completion. `dbe` covers contiguous lines only.
