@@ -517,4 +517,4 @@ Every figure below is from ``make pnr-RUN`` and the output of ``syn/pnr_check.py
 * ``make pnr-st`` (4f2c47e, 51,711 cells after synthesis) routed every net with no DRC violation in 174 min, and ended with 60,961 cells and 8,648.9 µm². It met WC setup (+23.6 ps), WC hold (+32.8 ps) and BC setup (+547.6 ps), and missed BC hold by 13.3 ps (TNS -48.6 ps). The failing paths run from the slot-address flops of ``ojv_st_cap_data`` straight into the write address of a slot macro. The macro's clock arrives 19 ps after the flop's, and its Liberty asks for 50 ps of hold against the flop's 54 ps from clock to output. The flow repairs hold after CTS and after global routing, with estimated parasitics, and not after detailed routing, so the skew of the routed clock is not covered. A hold margin in the repair (``HOLD_SLACK_MARGIN``) would be the next thing to try. The first ``st`` run had not left global routing when its session ended, so this is the second attempt, and ``st`` is listed as missed.
 * ``make pnr-rtrk`` (4f2c47e, 28,143 cells after synthesis) missed in CTS in both attempts, as described under Hold repair.
 * ``make pnr-wb`` (4f2c47e, 47,444 cells after synthesis) met hold in CTS with 5,593 buffers. Its detailed routing ended the first iteration with 15,695 violations and used 16.2 GB, and the out-of-memory killer stopped it in the second iteration (12,006 violations) while two other layout runs shared the machine. It has no result.
-* ``make pnr-agu_elem`` at VLEN 512 (61,123 cells after synthesis) was stopped in detailed routing at 15.6 GB, and ``syn/pnr/agu_elem.mk`` now runs the element engine at VLEN 128 (31,411 cells after synthesis). That run was in detailed routing at the end of the session. ``make pnr-agu_coal`` (42,991 cells) and ``make pnr-agu_contig`` (41,941 cells) met hold in CTS and reached detailed routing, which ran one router at a time to keep within the memory, and both were stopped there to leave the memory to the final CI check, so they have no result.
+* ``make pnr-agu_elem`` at VLEN 512 (61,123 cells after synthesis) was stopped in detailed routing at 15.6 GB, and ``syn/pnr/agu_elem.mk`` now runs the element engine at VLEN 128 (31,411 cells after synthesis). That run was in detailed routing at the end of the session. ``make pnr-agu_coal`` (42,991 cells) and ``make pnr-agu_contig`` (41,941 cells) met hold in CTS and reached detailed routing (``agu_coal`` with WC setup at -8.9 ps on 46 endpoints after the repair of global routing, ``agu_contig`` with no setup violation), which ran one router at a time to keep within the memory, and both were stopped there to leave the memory to the final CI check, so they have no result.
