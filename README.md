@@ -75,7 +75,7 @@ Outside CI:
 | `make soak` | the random top-level tests that `dv/soak.sh` lists, each on 100 consecutive seeds from `SOAK_SEED` (default 1000) that no CI list runs, `JOBS` at a time; it fails as `make test` does, and the logs of failing runs stay in `build/soak/logs` |
 | `make eqy-splits` | eqy proofs that the module splits of this release, and the earlier move of the xlat queue state into `ojv_xlat_pend`, left the logic unchanged (needs the git history) |
 
-`make soak` ran on the RTL of this release with `SOAK_SEED=5000` (seeds 5000 to 5099, 1,300 runs, three at a time beside the layout runs, about two hours): 1,299 passed. `random_faults` seed 5092 stopped on the testbench's cycle watchdog, 20,000 cycles without a completion, while an ordered `vloxei8` with 512 elements was still reading one element at a time at about 75 cycles per read. It was making progress, so the watchdog now adds one worst-case round trip per element of every held ordered indexed op, and the seed, which passes since, is in `dv/tests/list.txt`. The change only raises the limit that those 1,299 runs stayed under, with the same stimulus. The soak ran before the new generation checks of the st checker were merged (doc/formal.rst), so they have seen the 197 top-level runs of `make test` but not the soak seeds.
+`make soak` ran on the RTL of this release with `SOAK_SEED=5000` (seeds 5000 to 5099, 1,300 runs, three at a time beside the layout runs, about two hours): 1,299 passed. `random_faults` seed 5092 stopped on the testbench's cycle watchdog, 20,000 cycles without a completion, while an ordered `vloxei8` with 512 elements was still reading one element at a time at about 75 cycles per read. It was making progress, so the watchdog now adds one worst-case round trip per element of every held ordered indexed op, and the seed, which passes since, is in `dv/tests/list.txt`. The change only raises the limit that those 1,299 runs stayed under, with the same stimulus. The soak ran before the generation checks of the st checker and the store-item generation checker were merged (Formal proofs, Store properties), so these have seen the 207 top-level runs of `make test` but not the soak seeds, and no soak has run since.
 
 `make model` passed on the four models of this tree, each with no error found: `messages` (3,901,252 states) in 161 s, `pipeline` (884,300) in 374 s, `gather` (4,031,007) in 525 s and `writes` (707,848) in 65 s, 20 minutes with the builds, beside the layout runs at a load average near 20. With the earlier fixed limit of 300 s per model, `pipeline` and `gather` could not finish on such a machine.
 
