@@ -172,8 +172,9 @@ The other runs have not passed:
 | --- | --- | --- | --- |
 | 8 cores, the machine's other jobs (layout runs, the netlist build) held at idle scheduling priority | 23 min 38 s | 7,355 s / 330 s | e6d0121 |
 | `taskset -c 0,1`, the other jobs (two layout runs in detailed routing, helper builds) moved to the remaining six cores | 48 min 49 s | 5,249 s / 337 s | 6584061 |
+| `taskset -c 0-5`, the other jobs (one layout run in detailed routing, helper runs) moved to the remaining two cores | 20 min 56 s | 5,279 s / 354 s | 2f8d984 |
 
-Both runs passed every step, with 39 of 39 mutant rows killed, proved equivalent or waived. The 2-core run is of this tree before the merge of five new top-level tests (ten runs) and a wording change in two testbench messages; it ran the 197 top-level runs, the macro build, co-simulation, `make gate-rtl`, the twelve proofs, coverage (100.0% of lines, 99.7% of branches, 34 of 34 cover points) and the mutant step. The CI of 8a9a413, the last landed commit, passed in 1,359 s on the CI machine. The 8-core figure above is of an earlier commit, before the netlist test, the model limit and the five new tests. An earlier 2-core run, of e702d9b on a busier machine, took 73 min 34 s.
+Every run passed every step, with 39 of 39 mutant rows killed, proved equivalent or waived. The 6-core run is of the last commit that changed anything but documents, with the 207 top-level runs and the store-item generation checker, and it gave the same performance figures. The 2-core run is of this tree before the merge of five new top-level tests (ten runs), the store-item generation checker, the shared include of the gate-level testbenches and a wording change in two testbench messages; it ran the 197 top-level runs, the macro build, co-simulation, `make gate-rtl`, the twelve proofs, coverage (100.0% of lines, 99.7% of branches, 34 of 34 cover points) and the mutant step. The CI of 8a9a413, the last landed commit, passed in 1,359 s on the CI machine. The 8-core figure above is of an earlier commit, before the netlist test, the model limit and the five new tests. An earlier 2-core run, of e702d9b on a busier machine, took 73 min 34 s.
 
 ## Known issues
 
@@ -192,4 +193,4 @@ Both runs passed every step, with 39 of 39 mutant rows killed, proved equivalent
 - Environment faults. A compliant environment answers every AR with one R beat and every AW with one B response within the watchdog limits, and every TLB request with exactly one reply, and then none of the cases below happens. Where a line waits for such a response, every later load and store line waits behind it until reset, because `xlat` releases lines in one order. A read beat that never comes makes its load trap with an access fault (cause 5) at the watchdog limit, with no log entry and no interrupt, and its read ID stays allocated until reset. If the line is ordered, the next ordered load line never issues. A B response that never comes is logged as cause 3 with the line and AWID and sets `IRQ_STATUS` [0]. Its write-tracker entry stays allocated until reset, so a later write with a strobed byte in common on that line never goes out, and neither does any later ordered write when the lost one was ordered. With `RD_WDOG` or `WR_WDOG` at 0 the op waits for its response forever, nothing is logged and no fence is accepted. A TLB reply that never comes stops every later line with nothing logged, because the port has no watchdog, and a TLB that skips one reply and answers later requests has each of those replies taken for the request before it, because a reply carries no tag. After a write timeout its store leaves the op table before the late B, so a younger load held by that store may read the line as it was before the write (Interface specification, Ordering). No test drives a lost TLB reply or a watchdog limit of 0.
 - Checker gaps. The st checker follows every op-table entry by its generation (doc/formal.rst, Store properties): an AW must carry a line item of its entry's current store, taken after that store completed and while `ord` holds it committed and performing, and every capture write, slot read and image read must belong to that store. Every store item now carries the generation of its entry from the AGU's take of its perform pass, through the contiguous walker, the coalescer and `xlat`, and `st` takes it only while that generation holds the entry (`a_sl_gen_current`, doc/formal.rst, Store properties). Inside the AGU only the pass is followed up to the register where an item is made, so an item that the walker or the element engine's address pipe builds for a later pass of the same entry from state left over from an earlier pass is not caught. The checker's shadows follow when each register loads, not what it holds, so a register that keeps an old item while its engine moves on is caught only where the item's entry, tag or kind differs from its stamp (`a_lq_stamped`). doc/formal.rst gives a planted fault of each kind and what fired on it. The check pass of a killed list store in the AGU or `xlat` is not followed, nor is any address. `make formal` proves the setup IDs of review row L8 (`a_setup_id_distinct`, `a_setup_landing_owned`) without a bound on `ojv_agu_elem_setup` alone, with the walker assumed; the data of the operands and everything after the walker are not proved. The fill generator's ID in the address pipe is not kept clear of IDs still in flight; by reasoning this can only hold back the last beat of a pass, which no test shows.
 - The equivalence proofs of mutant rows `M42` and `M44` compare the mutated register's next value only where its valid bit is set. That every read of those registers is gated by that bit is argued in doc/mutants.rst, not proved.
-- CI time. The 2-core clean-clone run of 6584061 took 48 min 49 s and the 8-core run of e6d0121 23 min 38 s (CI time above). Neither is of the last commit, which adds ten short top-level runs and the store-item generation checker to every top-level run. Wall-clock limits remain on single runs (120 s per unit testbench run, 300 s per top-level run, 500 s per proof) and can fail a correct run on a starved machine: on the shared machine at `nice 10` the st unit run once took 130 s of wall time for 13 s of CPU.
+- CI time. The 2-core clean-clone run of 6584061 took 48 min 49 s, and the 6-core run of 2f8d984, which adds ten short top-level runs and the store-item generation checker, 20 min 56 s (CI time above). That last commit has not been timed on two cores; from its CPU time, about the same as the 2-core run's, it should take about 50 minutes there. Wall-clock limits remain on single runs (120 s per unit testbench run, 300 s per top-level run, 500 s per proof) and can fail a correct run on a starved machine: on the shared machine at `nice 10` the st unit run once took 130 s of wall time for 13 s of CPU.
