@@ -171,8 +171,8 @@ The other runs have not passed:
 | Clean-clone `.ci/run`, as root with an empty HOME | Wall time | CPU time (user / system) | Commit |
 | --- | --- | --- | --- |
 | 8 cores, the machine's other jobs (layout runs, the netlist build) held at idle scheduling priority | 23 min 38 s | 7,355 s / 330 s | e6d0121 |
-| `taskset -c 0,1`, the other jobs (two layout runs in detailed routing, helper builds) moved to the remaining six cores | 48 min 49 s | 5,249 s / 337 s | 6584061 |
-| `taskset -c 0-5`, the other jobs (one layout run in detailed routing, helper runs) moved to the remaining two cores | 20 min 56 s | 5,279 s / 354 s | 2f8d984 |
+| `taskset -c 0,1`, the other jobs (two layout runs in detailed routing, simulation builds) moved to the remaining six cores | 48 min 49 s | 5,249 s / 337 s | 6584061 |
+| `taskset -c 0-5`, the other jobs (one layout run in detailed routing, simulation runs) moved to the remaining two cores | 20 min 56 s | 5,279 s / 354 s | 2f8d984 |
 
 Every run passed every step, with 39 of 39 mutant rows killed, proved equivalent or waived. The 6-core run is of the last commit that changed anything but documents, with the 207 top-level runs and the store-item generation checker, and it gave the same performance figures. The 2-core run is of this tree before the merge of five new top-level tests (ten runs), the store-item generation checker, the shared include of the gate-level testbenches and a wording change in two testbench messages; it ran the 197 top-level runs, the macro build, co-simulation, `make gate-rtl`, the twelve proofs, coverage (100.0% of lines, 99.7% of branches, 34 of 34 cover points) and the mutant step. The CI of 8a9a413, the last landed commit, passed in 1,359 s on the CI machine. The 8-core figure above is of an earlier commit, before the netlist test, the model limit and the five new tests. An earlier 2-core run, of e702d9b on a busier machine, took 73 min 34 s.
 
