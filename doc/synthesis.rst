@@ -378,6 +378,10 @@ Results
      - passed, 16 control outputs known in each of the 64 cycles after reset
      - 10 min (Icarus build 292 s, run 313 s)
      - 5.1 GB
+   * - ``make netlist-reset`` on the ninth run's netlist
+     - passed, 16 control outputs known in each of the 64 cycles after reset
+     - 1 min 40 s (Icarus build 54 s, run 46 s)
+     - 5.1 GB
    * - ``make netlist-test``
      - passed: 16 ops in 408 cycles, 21 AR, 11 AW; the ``+corrupt`` run failed at cycle 28 on the flipped byte, as it must
      - 10 min (Icarus build 259 s, run 270 s, ``+corrupt`` run 71 s)
