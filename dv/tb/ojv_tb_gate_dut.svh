@@ -1,4 +1,4 @@
-// Ports, instance and control outputs of ojv_lsu for the gate-level testbenches
+// Ports, instance, control outputs and idle inputs of ojv_lsu for the gate-level testbenches
 
   reg clk = 1'b0;
   reg rst_n;
@@ -205,3 +205,52 @@
     s_apb_pslverr,
     irq
   };
+
+  // Every input held low (s_disp_vm high) with rst_n asserted
+  task automatic idle_inputs();
+      rst_n = 1'b0;
+      s_disp_valid = 1'b0;
+      s_disp_tag = '0;
+      s_disp_store = 1'b0;
+      s_disp_mop = '0;
+      s_disp_umop = '0;
+      s_disp_nf = '0;
+      s_disp_width = '0;
+      s_disp_vm = 1'b1;
+      s_disp_vtype = '0;
+      s_disp_vill = 1'b0;
+      s_disp_vl = '0;
+      s_disp_vstart = '0;
+      s_disp_base = '0;
+      s_disp_stride = '0;
+      s_disp_vd = '0;
+      s_disp_vs2 = '0;
+      s_disp_vmask = '0;
+      s_disp_vdold = '0;
+      s_commit_valid = 1'b0;
+      s_commit_tag = '0;
+      s_kill_valid = 1'b0;
+      s_kill_tag = '0;
+      s_fence_valid = 1'b0;
+      s_vrfa_data = '0;
+      s_vrfb_data = '0;
+      s_tlb_valid = 1'b0;
+      s_tlb_status = '0;
+      s_tlb_ppn = '0;
+      m_axi_arready = 1'b0;
+      m_axi_rvalid = 1'b0;
+      m_axi_rid = '0;
+      m_axi_rdata = '0;
+      m_axi_rresp = '0;
+      m_axi_rlast = 1'b0;
+      m_axi_awready = 1'b0;
+      m_axi_wready = 1'b0;
+      m_axi_bvalid = 1'b0;
+      m_axi_bid = '0;
+      m_axi_bresp = '0;
+      s_apb_psel = 1'b0;
+      s_apb_penable = 1'b0;
+      s_apb_pwrite = 1'b0;
+      s_apb_paddr = '0;
+      s_apb_pwdata = '0;
+  endtask

@@ -42,51 +42,10 @@ module ojv_tb_gate_reset;
   // at X. Inputs change at the falling edge and outputs are sampled just
   // before the next rising edge.
   initial begin
-    rst_n = 1'b0;
-    s_disp_valid = 1'b0;
-    s_disp_tag = '0;
-    s_disp_store = 1'b0;
-    s_disp_mop = '0;
-    s_disp_umop = '0;
-    s_disp_nf = '0;
-    s_disp_width = '0;
-    s_disp_vm = 1'b1;
-    s_disp_vtype = '0;
-    s_disp_vill = 1'b0;
-    s_disp_vl = '0;
-    s_disp_vstart = '0;
-    s_disp_base = '0;
-    s_disp_stride = '0;
-    s_disp_vd = '0;
-    s_disp_vs2 = '0;
-    s_disp_vmask = '0;
-    s_disp_vdold = '0;
-    s_commit_valid = 1'b0;
-    s_commit_tag = '0;
-    s_kill_valid = 1'b0;
-    s_kill_tag = '0;
-    s_fence_valid = 1'b0;
-    s_vrfa_data = '0;
-    s_vrfb_data = '0;
-    s_tlb_valid = 1'b0;
-    s_tlb_status = '0;
-    s_tlb_ppn = '0;
+    idle_inputs();
     m_axi_arready = 1'b1;
-    m_axi_rvalid = 1'b0;
-    m_axi_rid = '0;
-    m_axi_rdata = '0;
-    m_axi_rresp = '0;
-    m_axi_rlast = 1'b0;
     m_axi_awready = 1'b1;
     m_axi_wready = 1'b1;
-    m_axi_bvalid = 1'b0;
-    m_axi_bid = '0;
-    m_axi_bresp = '0;
-    s_apb_psel = 1'b0;
-    s_apb_penable = 1'b0;
-    s_apb_pwrite = 1'b0;
-    s_apb_paddr = '0;
-    s_apb_pwdata = '0;
 
     // Reset
     repeat (RESET_CYCLES) @(posedge clk);
