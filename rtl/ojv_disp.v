@@ -111,6 +111,8 @@ module ojv_disp #(
 
   wire                      push;
   wire                      pop;
+  wire                      kill_on_push;
+  wire                      kill_on_held;
   wire                      kill_hit;
   wire    [      SEQ_W-1:0] kill_seq;
   wire    [   NUM_TAGS-1:0] push_onehot;
@@ -168,7 +170,13 @@ module ojv_disp #(
   };
 
   // Kill set of this cycle
-  assign kill_hit = kill_in_valid && held_reg[kill_in_tag];
+  //
+  // The op being accepted counts as held. A kill that names it removes it
+  // alone, because every held op is older. Its tag may still be held by an op
+  // committed in this cycle, which the core never kills, so the new op wins.
+  assign kill_on_push = kill_in_valid && push && (s_disp_tag == kill_in_tag);
+  assign kill_on_held = kill_in_valid && held_reg[kill_in_tag] && !kill_on_push;
+  assign kill_hit = kill_on_push || kill_on_held;
   assign kill_seq = seq_reg[kill_in_tag];
 
   // A held tag is at or after the killed one when its wrapping distance is
@@ -177,13 +185,21 @@ module ojv_disp #(
   always @* begin
     for (i = 0; i < NUM_TAGS; i = i + 1) begin
       seq_diff = seq_reg[i] - kill_seq;
-      kill_now_mask[i] = kill_hit && ((held_reg[i] && !seq_diff[SEQ_W-1]) || push_onehot[i]);
+      kill_now_mask[i] = (kill_on_held && held_reg[i] && !seq_diff[SEQ_W-1]) || (kill_hit && push_onehot[i]);
     end
   end
 
+  // The counter rewinds to the killed op's number, which for the op being
+  // accepted is the present count.
   always @* begin
-    held_next       = (held_reg & ~commit_onehot & ~kill_now_mask) | (push_onehot & ~kill_now_mask);
-    seq_ctr_next    = kill_hit ? kill_seq : seq_ctr_reg + {{(SEQ_W - 1) {1'b0}}, push};
+    held_next = (held_reg & ~commit_onehot & ~kill_now_mask) | (push_onehot & ~kill_now_mask);
+    if (kill_on_held) begin
+      seq_ctr_next = kill_seq;
+    end else if (kill_on_push) begin
+      seq_ctr_next = seq_ctr_reg;
+    end else begin
+      seq_ctr_next = seq_ctr_reg + {{(SEQ_W - 1) {1'b0}}, push};
+    end
     kill_valid_next = kill_hit;
     kill_mask_next  = kill_now_mask;
   end
