@@ -76,7 +76,9 @@ module ojv_disp_chk #(
   wire op_vm = op_rec[`OJV_OP_VM];
 
   wire op_fire = op_valid && op_ready;
-  wire kill_hit = kill_in_valid && held[kill_in_tag];
+  // The op accepted in the kill cycle is held for the kill's lookup
+  wire kill_push = kill_in_valid && q_push && s_disp_tag == kill_in_tag;
+  wire kill_hit = kill_push || (kill_in_valid && held[kill_in_tag]);
   wire cpl_fire = cpl_valid && cpl_ready;
   wire [`OJV_NUM_TAGS-1:0] push_onehot = q_push ? (64'd1 << s_disp_tag) : 64'd0;
 
@@ -129,6 +131,7 @@ module ojv_disp_chk #(
       kill_in_valid && held[kill_in_tag] |-> kill_now_mask[kill_in_tag]);
   assert property (@(posedge clk) disable iff (!rst_n)
       kill_in_valid && held[kill_in_tag] && q_push |-> kill_now_mask[s_disp_tag]);
+  assert property (@(posedge clk) disable iff (!rst_n) kill_push |-> kill_now_mask == push_onehot);
   assert property (@(posedge clk) disable iff (!rst_n) kill_valid |-> (held & kill_mask) == '0);
 
   // A kill that empties the queue frees it for the next cycle

@@ -248,6 +248,7 @@ module ojv_lsu_chk (
   bit cpl_granted[NUM_TAGS];
   bit [NUM_TAGS-1:0] cpl_killed;
   bit cpl_kill_hit;
+  bit cpl_kill_push;
   int cpl_age[NUM_TAGS];
   int cpl_count;
 
@@ -261,10 +262,13 @@ module ojv_lsu_chk (
   wire [5:0] grant_tag = dcpl_fire ? dcpl_tag : (ocpl_fire ? ocpl_tag : wcpl_tag);
 
   always_comb begin
-    cpl_kill_hit = s_kill_valid && cpl_held[s_kill_tag];
+    // A kill may name the op accepted in its own cycle, which removes it alone
+    cpl_kill_push = s_kill_valid && disp_fire && s_disp_tag == s_kill_tag;
+    cpl_kill_hit = cpl_kill_push || (s_kill_valid && cpl_held[s_kill_tag]);
     for (int t = 0; t < NUM_TAGS; t++) begin
-      cpl_killed[t] = cpl_kill_hit && ((cpl_held[t] && cpl_age[t] >= cpl_age[s_kill_tag]) ||
-                                       (disp_fire && s_disp_tag == 6'(t)));
+      cpl_killed[t] = cpl_kill_hit && (disp_fire && s_disp_tag == 6'(t) ||
+                                       !cpl_kill_push && cpl_held[t] &&
+                                       cpl_age[t] >= cpl_age[s_kill_tag]);
     end
   end
 

@@ -2274,8 +2274,8 @@ task automatic test_ordered_gather_no_overtake();
       if (u_axi.ar_log[k].line != lines[k])
         fail($sformatf("round %0d: AR %0d is line %h, expected %h (element order)", round, k,
                        u_axi.ar_log[k].line << 6, lines[k] << 6));
-      if (k > 0 && u_axi.ar_log[k].at < u_axi.r_log[k-1].at)
-        fail($sformatf("round %0d: AR of line %0d at cycle %0d, before the R of line %0d at %0d",
+      if (k > 0 && u_axi.ar_log[k].at <= u_axi.r_log[k-1].at)
+        fail($sformatf("round %0d: AR of line %0d at cycle %0d, not after the R of line %0d at %0d",
                        round, k, u_axi.ar_log[k].at, k - 1, u_axi.r_log[k-1].at));
     end
     info($sformatf("round %0d: first R at cycle %0d, second AR at cycle %0d", round,
@@ -2315,8 +2315,8 @@ task automatic test_ordered_scatter_b_wait();
       if (u_axi.aw_log[k].line != lines[k])
         fail($sformatf("round %0d: AW %0d is line %h, expected %h (element order)", round, k,
                        u_axi.aw_log[k].line << 6, lines[k] << 6));
-      if (k > 0 && u_axi.aw_log[k].at < u_axi.b_log[k-1].at)
-        fail($sformatf("round %0d: AW of line %0d at cycle %0d, before the B of line %0d at %0d",
+      if (k > 0 && u_axi.aw_log[k].at <= u_axi.b_log[k-1].at)
+        fail($sformatf("round %0d: AW of line %0d at cycle %0d, not after the B of line %0d at %0d",
                        round, k, u_axi.aw_log[k].at, k - 1, u_axi.b_log[k-1].at));
     end
   end
