@@ -46,7 +46,7 @@ The ``dbe`` proof follows the watched line by position instead of by value. The 
 How the completion harness follows a tag
 ----------------------------------------
 
-``formal/ojv_cpl_formal.sv`` keeps its own model of the tags: held from the cycle after acceptance until commit, or until the cycle after the kill that removes it, the program order of the held tags, whether a completion has been seen, and which unit owns the completion. A kill of a held tag removes it, every held tag accepted after it and a tag accepted in the same cycle. An op handed to ``ord`` (``op_valid`` and ``op_ready``) belongs to ``ord`` when it is a store and to ``wb`` when it is a load. Illegal ops and no-ops complete from ``disp`` itself.
+``formal/ojv_cpl_formal.sv`` keeps its own model of the tags: held from the cycle after acceptance until commit, or until the cycle after the kill that removes it, the program order of the held tags, whether a completion has been seen, and which unit owns the completion. A kill of a held tag removes it, every held tag accepted after it and a tag accepted in the same cycle. A kill that names the tag accepted in its own cycle removes that op alone, because every held op is older. An op handed to ``ord`` (``op_valid`` and ``op_ready``) belongs to ``ord`` when it is a store and to ``wb`` when it is a load. Illegal ops and no-ops complete from ``disp`` itself.
 
 A completion may appear in the kill cycle of its tag but never later. The core discards a completion that meets the kill of its tag, so the property is written to hold whether or not the RTL suppresses the completion in that cycle. The present RTL does not always suppress it. ``m_cpl_valid`` is the output register of ``ojv_cpl_arb`` gated only by ``rst_n``, so a completion already in that register is presented in the kill cycle, and ``kill_now`` only keeps a pick of that cycle out of the register.
 
@@ -106,7 +106,7 @@ These are assumed in the read harness, and nothing else:
 These are assumed in the completion harness:
 
 - Reset is asserted in the first cycle only.
-- A tag is dispatched only when it is not held, or in the cycle in which it is committed. Commit names the oldest held tag, only after its completion has been seen, and never a tag that a kill of the same cycle removes. A kill never names a tag that has been committed since its dispatch (the core never kills a committed tag, Interface specification, Contracts with the neighbors). Kills of tags that are not held are otherwise free.
+- A tag is dispatched only when it is not held, or in the cycle in which it is committed. Commit names the oldest held tag, only after its completion has been seen, and never a tag that a kill of the same cycle removes. A kill never names a tag that has been committed since its dispatch (the core never kills a committed tag, Interface specification, Contracts with the neighbors), unless the tag is dispatched again in the kill cycle, when the kill names the new op. A kill may name the op accepted in its own cycle whether or not other tags are held. Kills of tags that are neither held nor accepted in that cycle are otherwise free.
 - ``op_ready`` is free.
 - ``ord`` offers a completion only for a held store that it owns, ``wb`` only for a held load, and neither offers a tag again once its offer has been granted. In the cycle in which ``kill_valid`` names a tag, its offer may still be up.
 - Ops are unit-stride with SEW 8 and LMUL 1, and the width, ``vill``, ``vl`` (0 to 3), ``vstart`` (0 to 3) and the data register (0 to 15) are free. These take every route out of decode (illegal, no-op, load and store with work). The decode itself is checked in simulation by the reference decode of ``ojv_disp_chk``.
@@ -177,7 +177,7 @@ The table gives the run of ``make formal`` inside ``.ci/run`` in a clean clone, 
      - 80 s
      - pass
 
-The whole target took about two minutes there. In the clean-clone ``.ci/run`` of commit e702d9b on two cores (README, CI time), where the ten tasks run two at a time, it took 416 s. The clean-clone ``.ci/run`` of commit e6d0121, whose RTL is that of this release, passed every task of ``make formal`` on 8 cores, and its times per task are not given here. ``once_late_reuse`` (not in ``make formal``) passed at depth 14 in an earlier run on a loaded machine.
+The whole target took about two minutes there. In the clean-clone ``.ci/run`` of commit e702d9b on two cores (README, CI time), where the ten tasks run two at a time, it took 416 s. The clean-clone ``.ci/run`` of commit e6d0121, whose RTL is that of this release, passed every task of ``make formal`` on 8 cores, and its times per task are not given here. ``once`` and ``once_late_reuse`` were run again after the completion harness let a kill name the op accepted in its own cycle, alone on the shared 8-core machine at a load average near 10. ``once`` passed at depth 14 in 80 s (``make formal FORMAL_JOBS=ojv_cpl.sby:once FORMAL_PAR=1``), and ``once_late_reuse``, which is not in ``make formal``, passed at depth 14 in 31 s (``sby`` as under Running).
 
 The ``progress`` row is from a later run with buffer flips, on the RTL and harness of commit bbcbf29, which holds the fix described under A fault found by ``progress`` (commit a998e71). It was run alone with ``sby`` as under Running, on the shared 8-core machine at a load average near 23, and took 58 s of wall time and 48 s of CPU. The other rows are from the run on 69dd964, before that fix. On the RTL of a998e71 ``life``, ``kill``, ``cpl``, ``bytes`` and ``dbe`` were run again the same way at the depths above and passed in 65, 160, 142, 105 and 182 s at load averages of 20 to 30.
 
@@ -220,6 +220,9 @@ To show that the bounded proofs can fail, we applied one fault at a time to a co
    * - ``ojv_wb_dbe``: the contiguous trap element one too high
      - ``dbe``
      - 11
+   * - ``ojv_disp``: ``kill_on_push`` tied low, so a kill misses the op accepted in its own cycle
+     - ``once``
+     - 2
 
 A fault found by ``once``
 -------------------------
@@ -233,7 +236,7 @@ The first runs of ``once`` failed at cycle 6, on the RTL before the kill path of
 
 The change of L6 took that filter out: the output register drives ``m_cpl_*`` directly, and a pick is kept out of the register by the kill set of its own cycle (``kill_now``), which ``disp`` forms from the held tags and their ages of that cycle. ``once`` passes on the present RTL. ``once_late_reuse`` in ``formal/ojv_cpl.sby`` repeats the proof without the reuse of a tag in its commit cycle, and is not part of ``make formal``.
 
-The harness assumes the core's rule that it never kills a committed tag. With the present RTL such a kill names a tag that is no longer held and has no effect, as the Interface specification says (Commit, kill and fence), but the proof does not cover it.
+The harness assumes the core's rule that it never kills a committed tag. With the present RTL such a kill names a tag that is no longer held and has no effect, as the Interface specification says (Commit, kill and fence), but the proof does not cover it. When the tag is dispatched again in the kill cycle, the kill names the new op and removes it, and that case is in the proof.
 
 A fault found by ``progress``
 -----------------------------

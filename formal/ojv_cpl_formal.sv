@@ -196,8 +196,10 @@ module ojv_cpl_formal #(
   reg  [NUM_TAGS-1:0] killed_reg;
 
   // Kill of a held tag: that tag, every younger held tag and a tag accepted
-  // in the same cycle
-  wire                kill_hit = kill_in_valid && held_reg[kill_in_tag];
+  // in the same cycle. A kill that names the tag accepted in its own cycle
+  // removes that op alone, because every held op is older.
+  wire                kill_push = kill_in_valid && disp_fire && s_disp_tag == kill_in_tag;
+  wire                kill_hit = kill_push || (kill_in_valid && held_reg[kill_in_tag]);
   reg  [NUM_TAGS-1:0] kill_set;
 
   integer t;
@@ -205,8 +207,8 @@ module ojv_cpl_formal #(
 
   always @* begin
     for (t = 0; t < NUM_TAGS; t = t + 1) begin
-      kill_set[t] = kill_hit && ((t == kill_in_tag) || (held_reg[t] && older_reg[kill_in_tag][t]) ||
-          (disp_fire && s_disp_tag == t));
+      kill_set[t] = kill_hit && ((disp_fire && s_disp_tag == t) || (!kill_push &&
+          ((t == kill_in_tag) || (held_reg[t] && older_reg[kill_in_tag][t]))));
     end
   end
 
@@ -276,8 +278,9 @@ module ojv_cpl_formal #(
       if (s_disp_valid && commit_valid) assume (s_disp_tag != commit_tag);
 `endif
 
-      // A kill never names a committed tag
-      if (kill_in_valid) assume (!committed_reg[kill_in_tag]);
+      // A kill never names a committed tag. Once a tag is dispatched again,
+      // a kill of it names the new op.
+      if (kill_in_valid && !kill_push) assume (!committed_reg[kill_in_tag]);
 
       // Commit in program order, after completion, never of a tag killed in
       // the same cycle
