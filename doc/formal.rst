@@ -234,7 +234,7 @@ The first runs of ``once`` failed at cycle 6, on the RTL before the kill path of
 - Cycle 5: the core commits tag 3 and dispatches tag 3 again in the same cycle, which the interface allows. The arbiter grants the completion of tag 0. ``disp`` registered the set of tags whose kill would remove the picked completion from ``held_reg`` of this cycle, which still held the old tag 3.
 - Cycle 6: ``s_kill_valid`` names tag 3, now the new op, which is younger than tag 0. The output filter looked up tag 3 in that stale set and suppressed the completion of tag 0, which had already left ``disp`` and was never offered again. Tag 0 never completed, so the core would have hung on it.
 
-The change of L6 took that filter out: the output register drives ``m_cpl_*`` directly, and a pick is kept out of the register by the kill set of its own cycle (``kill_now``), which ``disp`` forms from the held tags and their ages of that cycle. ``once`` passes on the present RTL. ``once_late_reuse`` in ``formal/ojv_cpl.sby`` repeats the proof without the reuse of a tag in its commit cycle, and is not part of ``make formal``.
+The change of L6 took that filter out: the output register drives ``m_cpl_*`` directly, and a pick is kept out of the register by the kill set of its own cycle (``kill_now``), which ``disp`` forms from the held tags, their ages and the op accepted in that cycle. ``once`` passes on the present RTL. ``once_late_reuse`` in ``formal/ojv_cpl.sby`` repeats the proof without the reuse of a tag in its commit cycle, and is not part of ``make formal``.
 
 The harness assumes the core's rule that it never kills a committed tag. With the present RTL such a kill names a tag that is no longer held and has no effect, as the Interface specification says (Commit, kill and fence), but the proof does not cover it. When the tag is dispatched again in the kill cycle, the kill names the new op and removes it, and that case is in the proof.
 
