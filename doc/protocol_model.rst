@@ -13,7 +13,8 @@ destination restore of gathers, wide list loads) at message level. The write
 model checks the write tracker, the write watchdog and the imprecise errors
 before that part of st is written.
 ``make model`` builds them with rumur into ``build/model/``, compiles them
-with ``cc -O2 -mcx16``, and runs each on two threads under a 300 s limit. It
+with ``cc -O2 -mcx16``, and runs each on two threads under the wall-clock
+limit ``MODEL_TIMEOUT`` (1200 s unless set). It
 fails when a checker reports an error, times out, or does not print its normal
 completion line. It is not part of CI.
 
@@ -99,11 +100,17 @@ Pipeline model
 
 One rule is one clock cycle. The environment picks, for every cycle, a
 dispatch (none, load, load whose range meets every older store, store,
-indexed store), a kill of any uncommitted op (until the round's ``no kill``
-step), a commit of the oldest op, a TLB reply, one R beat and one B. Inside the cycle the registered kill from the
+indexed store), a kill of any uncommitted op or of the op dispatched in the
+same cycle (until the round's ``no kill`` step), a commit of the oldest op, a
+TLB reply, one R beat and one B. Inside the cycle the registered kill from the
 previous cycle is applied first, then beats, B and TLB replies are taken, the
 AGU runs, ord names the next op, completions, commits and store departures are
 made, the queue moves into ord, and the new kill and dispatch are registered.
+
+The kill lookup counts the op being dispatched as held, so a kill that names
+it removes that op alone when the kill is applied in the next cycle. A
+dispatch in the cycle that applies a kill takes the killed tag, because the
+core may reuse it from then on.
 
 The AGU runs one pass at a time and sends one line per cycle. It stalls only
 when no TLB credit, read ID (load pass) or tracker entry (perform pass) is
@@ -140,9 +147,14 @@ pass ends and completes when its reads are back.
 The model checks that the slot and image counts always equal what the stores
 in ord hold, that ord and the queue never overflow, that every busy read ID
 belongs to a live op or is discarded, that every tracker entry belongs to a
-committed store, and that no state is stuck. Once everything has drained the
-model starts over, so a hold that never releases, a slot that is never freed
-or a pass that never ends shows up as a state whose only moves stutter. Every
+committed store, and that no state is stuck. A ghost flag marks, from the
+core's side, every op that a kill removes: the named op and every younger
+one, the op dispatched in the kill cycle included. Once the kill has been
+applied, such an op must be gone. It never sends a line, has a beat counted,
+completes or is committed, and its tag must be free for the dispatch of the
+next cycle. The model has no VRF, so the counted beat stands for the VRF
+write. Once everything has drained the model starts over, so a hold that
+never releases, a slot that is never freed or a pass that never ends shows up as a state whose only moves stutter. Every
 other move makes progress (a line sent or returned, an op moved on), so
 there is no cycle without progress that stuttering detection would miss.
 
@@ -404,6 +416,36 @@ that ``make model`` built, without the limit.
 On an idle machine the pipeline model would need about 175 s, from its CPU
 time on two threads, but that has not been measured. The write model does not
 represent completions or TLB credits and was not run again.
+
+The pipeline model with the kill of the op dispatched in the kill cycle
+(Pipeline model) was built and run as ``make model`` does, beside other jobs,
+and so was the model before that change on the same machine. The other three
+models do not have that kill and were not run again.
+
+.. list-table:: Pipeline model runs before and after the same-cycle kill
+   :header-rows: 1
+
+   * - Model
+     - States
+     - Rules fired
+     - Time
+     - Result
+   * - pipeline, before
+     - 884,300
+     - 10,276,558
+     - 149 s (load average 7 to 10)
+     - no error found
+   * - pipeline, after
+     - 959,720
+     - 10,673,145
+     - 158 s (load average 14 to 15)
+     - no error found
+
+A copy of the model with the old kill lookup, which finds only tags held
+before the cycle, failed after 2 states. In the first cycle that dispatches an
+op and kills its tag, no kill is registered, so the removed op stays in the
+queue with no kill pending. With that invariant taken out, the copy failed on
+the removed op sending a line three cycles later.
 
 Each part of the gather model was also run alone, by building a copy with
 only its start state.
@@ -852,6 +894,11 @@ beyond the three kinds of error, single-bit errors and the corrected-error
 counters, and software that clears ``IRQ_STATUS`` while the log still holds
 entries. An operand-image error is one suppressed line in the model, although
 a corrupt mask or index image can touch every line of the store.
+
+The message, gather and write models have no clock. Their kill names an op
+dispatched in an earlier step, and an op dispatched between the kill and its
+application is removed with it but cannot be the one named. A kill that names
+the op accepted in its own cycle is checked only in the pipeline model.
 
 The fence acceptance rule (no op held, no write or TLB request outstanding) is
 checked only for writes, by the write model. The checked-frames part only lets

@@ -11,6 +11,7 @@ const
   NID: 2;      -- read IDs
   NCRED: 2;    -- TLB credits
   NDISP: 4;    -- ops dispatched before the model starts over
+  KILL_NEW: NOP + 1;  -- kill names the op dispatched in the same cycle
 
 type
   OpIdx: 0..NOP-1;
@@ -38,6 +39,7 @@ type
     committed: boolean;
     completed: boolean;
     inflight: 0..NLINE; -- reads or writes issued and not returned
+    removed: boolean;   -- ghost, covered by a kill from the core
   end;
 
   PassRec: record
@@ -220,15 +222,19 @@ end;
 
 -- environment per cycle:
 --   dispatch (0 none, 1 load, 2 load meeting older stores, 3 store,
---   4 indexed store), kill of an uncommitted op, commit of the oldest op,
---   TLB reply, one R beat, one B
-ruleset disp: 0..4; kill: 0..NOP; commit: boolean; reply: boolean;
+--   4 indexed store), kill of an uncommitted op or of the op dispatched in
+--   this cycle, commit of the oldest op, TLB reply, one R beat, one B
+ruleset disp: 0..4; kill: 0..KILL_NEW; commit: boolean; reply: boolean;
         beat: 0..NID; bresp: 0..NTRK do
   rule "cycle"
-    (kill = NOP | (may_kill & live(kill) & !op[kill].committed
-                   & kill_reg = NOP))
+    (kill = NOP
+     | (may_kill & kill_reg = NOP
+        & ((kill = KILL_NEW & disp != 0)
+           | (kill < NOP & live(kill) & !op[kill].committed
+              & !op[kill].removed))))
     & (!commit | exists i: OpIdx do
                    live(i) & !op[i].committed & op[i].completed
+                   & !op[i].removed
                    & !exists j: OpIdx do
                        older(j, i) & !op[j].committed
                      end
@@ -239,10 +245,11 @@ ruleset disp: 0..4; kill: 0..NOP; commit: boolean; reply: boolean;
     & (disp = 0 | (count_place(NONE) > 0 & count_place(QUEUE) < NQ & budget > 0))
   ==>
   var boundary: Rank; i: OpIdx; r: RidOpt; t: TrkOpt; x: OpOpt; n: 0..NOP;
-      credit: boolean;
+      credit: boolean; killed: OpOpt; named: OpIdx;
   begin
     -- TLB credit as of the start of the cycle
     credit := nxlat < NCRED;
+    killed := kill_reg;
 
     -- registered kill from the previous cycle
     if kill_reg != NOP then
@@ -272,6 +279,7 @@ ruleset disp: 0..4; kill: 0..NOP; commit: boolean; reply: boolean;
     if beat != NID then
       if rid[beat].owner != NOP then
         i := rid[beat].owner;
+        assert !op[i].removed "read of a removed op counted";
         op[i].inflight := op[i].inflight - 1;
       end;
       rid[beat].busy := false;
@@ -304,6 +312,7 @@ ruleset disp: 0..4; kill: 0..NOP; commit: boolean; reply: boolean;
     -- AGU, one line per cycle, stalls only on IDs, tracker entries, credits
     if pass.op != NOP then
       i := pass.op;
+      assert !op[i].removed "line of a removed op";
       r := free_id();
       t := free_trk();
       if credit
@@ -333,9 +342,11 @@ ruleset disp: 0..4; kill: 0..NOP; commit: boolean; reply: boolean;
     -- check and capture end, store completes
     for j: OpIdx do
       if live(j) & op[j].stage = READY & !op[j].completed then
+        assert !op[j].removed "completion of a removed op";
         op[j].completed := true;
       end;
       if live(j) & op[j].place = WB & op[j].inflight = 0 then
+        assert !op[j].removed "completion of a removed op";
         op[j].completed := true;
       end;
     end;
@@ -343,9 +354,9 @@ ruleset disp: 0..4; kill: 0..NOP; commit: boolean; reply: boolean;
     -- commit of the oldest op
     if commit then
       for j: OpIdx do
-        if live(j) & !op[j].committed & op[j].completed
+        if live(j) & !op[j].committed & op[j].completed & !op[j].removed
            & !exists m: OpIdx do older(m, j) & !op[m].committed end
-           & (kill = NOP | older(j, kill)) then
+           & (kill = NOP | kill = KILL_NEW | older(j, kill)) then
           op[j].committed := true;
           if op[j].kind = LOAD then
             drop(j);
@@ -377,33 +388,53 @@ ruleset disp: 0..4; kill: 0..NOP; commit: boolean; reply: boolean;
       end;
     end;
 
-    -- kill registered for the next cycle
+    -- Tag of this cycle's dispatch. The core reuses the tag killed in the
+    -- previous cycle, so every dispatch right after a kill tests its release.
+    x := NOP;
+    if disp != 0 & count_place(QUEUE) < NQ then
+      if killed != NOP then
+        assert !live(killed) "killed tag still held in the next cycle";
+        x := killed;
+      else
+        for j: OpIdx do
+          if x = NOP & !live(j) then x := j; end;
+        end;
+      end;
+    end;
+
+    -- kill lookup, where the op being dispatched counts as held
     if kill != NOP then
-      if live(kill) then kill_reg := kill; end;
+      if kill = KILL_NEW then named := x; else named := kill; end;
+      if named = x | live(named) then kill_reg := named; end;
     end;
 
     -- dispatch into the queue
-    if disp != 0 & count_place(QUEUE) < NQ then
-      x := NOP;
+    if x != NOP then
+      n := 0;
       for j: OpIdx do
-        if x = NOP & !live(j) then x := j; end;
+        if live(j) & j != x then n := n + 1; end;
       end;
-      if x != NOP then
-        n := 0;
-        for j: OpIdx do
-          if live(j) & j != x then n := n + 1; end;
+      op[x].place := QUEUE;
+      op[x].rank := n;
+      op[x].kind := LOAD;
+      if disp = 3 then op[x].kind := STORE; end;
+      if disp = 4 then op[x].kind := STORE_IDX; end;
+      op[x].overlap := disp = 2;
+      op[x].stage := WAIT;
+      op[x].committed := false;
+      op[x].completed := false;
+      op[x].inflight := 0;
+      op[x].removed := false;
+      budget := budget - 1;
+    end;
+
+    -- ops that the core counts as removed: the named op and every younger one
+    if kill != NOP then
+      boundary := op[named].rank;
+      for j: OpIdx do
+        if live(j) & !op[j].committed & op[j].rank >= boundary then
+          op[j].removed := true;
         end;
-        op[x].place := QUEUE;
-        op[x].rank := n;
-        op[x].kind := LOAD;
-        if disp = 3 then op[x].kind := STORE; end;
-        if disp = 4 then op[x].kind := STORE_IDX; end;
-        op[x].overlap := disp = 2;
-        op[x].stage := WAIT;
-        op[x].committed := false;
-        op[x].completed := false;
-        op[x].inflight := 0;
-        budget := budget - 1;
       end;
     end;
   end;
@@ -445,6 +476,10 @@ invariant "tracker owner is a committed store"
 
 invariant "kill only before commit"
   kill_reg = NOP | (live(kill_reg) & !op[kill_reg].committed);
+
+invariant "removed op gone or its kill pending"
+  kill_reg != NOP
+  | forall i: OpIdx do !live(i) | !op[i].removed end;
 
 -- start over once drained, so a state with no move but stuttering is a deadlock
 rule "drained"
