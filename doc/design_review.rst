@@ -59,7 +59,7 @@ First review
      - A random gather needs about 0.82 TLB requests per cycle. With credits returned a cycle late, a 4-cycle TLB gives only 0.80.
      - target missed (minor)
      - A credit was reused in the cycle its reply arrives, until row L7 took that back to remove a path from ``s_tlb_valid`` to ``m_tlb_valid``. The target runs use a 2-cycle TLB.
-     - ``perf_gather_random`` (0.977 elements per cycle) and ``perf_gather_random_tlb4`` beside it (0.836 since L7, no target), passing
+     - ``perf_gather_random`` (0.977 elements per cycle) and ``perf_gather_random_tlb4`` beside it (0.780 to 0.836 on seeds 1 to 8 since L7, no target), passing
 
 Second review
 -------------

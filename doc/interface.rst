@@ -79,7 +79,7 @@ A micro-op is accepted in a cycle with ``s_disp_valid`` and ``s_disp_ready`` bot
      - 0 unit-stride, 1 indexed unordered, 2 strided, 3 indexed ordered
    * - ``s_disp_umop``
      - 5
-     - lumop or sumop: 0 normal, 8 whole register, 11 mask, 16 fault-only-first (loads only)
+     - lumop or sumop, read only when ``mop`` = 0: 0 normal, 8 whole register, 11 mask, 16 fault-only-first (loads only)
    * - ``s_disp_nf``
      - 3
      - number of fields minus one
@@ -127,9 +127,9 @@ Decode and element counts
 
 For unit-stride and strided ops the data EEW comes from ``width``. For indexed ops the data EEW is SEW and ``width`` gives the index EEW. EMUL = EEW / SEW x LMUL; a fractional EMUL uses one register. The effective element count evl is ``vl`` for normal and fault-only-first ops, ``ceil(vl / 8)`` bytes for mask ops (EEW 8), and ``nf x VLEN / EEW`` for whole-register ops. For segment ops an element is a segment, and ``vstart`` and evl count segments.
 
-An op is illegal, and completes at once with a trap of cause 2 (illegal instruction) and ``vstart`` unchanged, when any of these holds: ``vill`` is set (except for whole-register and mask ops, which ignore ``vtype``); ``width`` is not 0, 5, 6 or 7; the data or index EEW is above 64; EMUL (data or index) is above 8 or below 1/8; EMUL x nf is above 8; a whole-register op has nf + 1 other than 1, 2, 4 or 8 or is masked; a mask op has nf other than 0 or is masked; ``umop`` is not one of the encodings above for the op's direction (fault-only-first is a load only); or a register group is not aligned to its size (EMUL registers) or runs past register 127. ``vlmul`` = 4 is reserved and illegal.
+An op is illegal, and completes at once with a trap of cause 2 (illegal instruction) and ``vstart`` unchanged, when any of these holds: ``vill`` is set (except for whole-register and mask ops, which ignore ``vtype``); ``width`` is not 0, 5, 6 or 7; the data or index EEW is above 64; EMUL (data or index) is above 8 or below 1/8; EMUL x nf is above 8; a whole-register op has nf + 1 other than 1, 2, 4 or 8 or is masked; a mask op has nf or ``width`` other than 0, or is masked; a unit-stride op has a ``umop`` that is not one of the encodings above for its direction (fault-only-first is a load only); or a register group is not aligned to its size (EMUL registers) or runs past register 127. ``vlmul`` = 4 is reserved and illegal.
 
-An op with evl = 0 or ``vstart`` >= evl completes at once as done and touches nothing.
+Legality is checked first, so an illegal op traps with cause 2 whatever its evl and ``vstart``. A legal op with evl = 0 or ``vstart`` >= evl completes at once as done. An op that completes at once makes no TLB, AXI or VRF access, and its completion is presented 3 cycles after its acceptance when the dispatch queue holds no other op and no other completion is offered.
 
 Commit, kill and fence
 ----------------------
@@ -152,9 +152,9 @@ Commit, kill and fence
 
 A tag is held from the cycle its op is accepted until the cycle it is committed or killed. A commit names a held tag whose completion has been seen; the LSU then performs a store and forgets a load. A committed store still performs after commit, and its tag may be reused at once. A kill of a tag that is not held has no effect. A kill of a held tag removes that op and every held op accepted after it, including an op accepted in the same cycle as the kill. From the cycle after ``s_kill_valid`` on, a removed op never writes the VRF and never completes; it never writes memory at all, because only committed stores do. In the kill cycle itself its VRF write and its completion may still be seen (see Completion). Their reads drain in the background and no AXI read ID is reused before its beat has returned. A committed store is never removed by a kill, even when a younger op holds the same tag.
 
-Kill and commit may arrive in the same cycle for different tags. A new op is accepted at most 6 cycles after a kill, whatever is outstanding.
+Kill and commit may arrive in the same cycle for different tags. The removed ops leave the dispatch queue in the cycle after the kill. A new op is accepted at most 6 cycles after a kill that leaves a queue entry free, whatever reads are outstanding.
 
-The fence handshake completes only when the LSU holds no op, has no read, write or TLB request outstanding (a read or write that has timed out no longer counts, so with its watchdog enabled a response that never comes does not hold the fence) and no completion pending; the page cache is empty from the next cycle on. The core must fence on every change of privilege, ``satp``, ``SUM`` or ``MXR``.
+The fence handshake completes only when the LSU holds no op other than completed loads and ops that completed at once, which wait only for their commit, has no read, write or TLB request outstanding (a read or write that has timed out no longer counts, so with its watchdog enabled a response that never comes does not hold the fence) and no completion pending. A store therefore holds the fence until its writes after commit have ended. The page cache is empty from the next cycle on. Until a fence it may keep a translation that the page table no longer holds. The core must fence on every change of privilege, ``satp``, ``SUM`` or ``MXR`` and on every ``SFENCE.VMA``, which software executes after it changes a page-table entry.
 
 Completion
 ----------
@@ -188,7 +188,7 @@ Causes are the RISC-V exception codes: 2 illegal instruction, 5 load access faul
 
 The completion output is registered, so it cannot react to a kill in the same cycle. A completion may still be presented in the cycle in which the core kills its tag or an older one, and the core discards it, as it ignores the VRF write of a removed load in that cycle. From the cycle after the kill on, no completion of a removed op is presented. For example, when the core kills tag 5 in cycle N while ``m_cpl_valid`` carries tag 7, which was accepted after tag 5, the core drops that completion. Tag 7 may be dispatched again in cycle N + 1, and every later completion with tag 7 belongs to the new op.
 
-A load completes when every active element below the trap element (or every active element, when it does not trap) has been written to the VRF. A store completes when its data has been captured and every page it touches has been checked; its memory writes happen after commit.
+A load completes when every element below the trap element (or every element, when it does not trap) has been written to the VRF as Element semantics requires, active elements with their memory values and agnostic masked-off and tail elements with all ones. It writes no VRF byte after the cycle of its completion. A store completes when its data has been captured and every page it touches has been checked; its memory writes happen after commit.
 
 VRF ports
 ---------
@@ -372,7 +372,7 @@ The APB slave (``s_apb_psel``, ``s_apb_penable``, ``s_apb_pwrite``, ``s_apb_padd
      - none
      - writing any value removes the oldest entry
 
-``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero. The error log is a four-entry FIFO, described under Errors below. A write of 1 to ``IRQ_STATUS`` [1] also clears the dropped count. A write to a counter register ``CE_*`` clears it, whatever the value written. Writes to the read-only registers are ignored without ``pslverr``, and ``ELOG_POP`` reads 0. The C header ``sw/ojv_regs.h`` gives the same map.
+``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero. The error log is a four-entry FIFO, described under Errors below. A write of 1 to ``IRQ_STATUS`` [1] also clears the dropped count. A write to a counter register ``CE_*`` clears it, whatever the value written. Writes to the read-only registers are ignored without ``pslverr``, and ``ELOG_POP`` reads 0. Bits that the table does not name, such as ``RD_WDOG`` and ``WR_WDOG`` [31:16] and ``IRQ_ENABLE`` [31:3], read 0 and ignore writes. The C header ``sw/ojv_regs.h`` gives the same map.
 
 A read returns the register as it was in the cycle of the setup phase, and a write takes effect at the end of its access phase, so a read that follows a write sees it. An event of some cycle (an error report or a corrected-error count) is seen by a read whose setup phase is in a later cycle, and it raises ``irq`` in the next cycle. When a write and an event meet in one cycle, the event is never lost:
 
@@ -414,7 +414,7 @@ An op with several errors reports the lowest element. A granule that no active e
 
 **Read watchdog.** With ``RD_WDOG`` = L not zero, a read whose R beat has not arrived L cycles after its AR handshake times out, at the latest L + L/4 + 8 cycles after the handshake (a coarse timer serves all 64 IDs). A timeout is an access fault (cause 5) at the lowest active element of the line, reported like an RRESP error. The read ID stays allocated, and its late beat, whenever it comes, only frees it: the beat writes nothing and reports nothing. An ordered indexed op does not issue its next line before the late beat of a timed-out line, so another master still sees its accesses in element order. If that beat never comes, no later ordered load line, of the same op or a later one, is issued until reset. The first of them waits at the head of the read issue, and every later load and store line waits behind it, because ``xlat`` releases lines in order. A change from 0 arms only the reads issued after it. A change to 0 stops the watchdog at once, so reads in flight then wait for their beats. A change between two non-zero values also applies to reads in flight, which then time out no earlier than the smaller and no later than the bound of the larger limit. With L = 0 a read waits for its beat forever. A beat that never comes then leaves its op without a completion and its read ID allocated until reset, nothing is logged, and no fence is accepted, even after the op is killed. When the line is ordered, the later lines wait as above.
 
-**Write watchdog.** With ``WR_WDOG`` = L not zero, a write whose B has not arrived L cycles after its AW handshake times out within the same bound. A timeout logs cause 3 with the line's physical address and write-tracker entry and counts the write as finished for its store, so the store can leave the op table. The write-tracker entry stays allocated until the late B, so its ID is not reused and a later write with a common strobed byte to the same line keeps waiting for it. The late B frees the entry and reports nothing, whatever its BRESP. If the B never comes, the entry stays allocated until reset. A later write with a common strobed byte on that line then never goes out, and neither does any later ordered write when the lost one was ordered. The waiting line stalls its own perform pass and every later load and store line, because ``st`` sends store lines in order and ``xlat`` releases all lines in order. The cause-3 entry is then the only report, because a logged hang is preferred to a silent overwrite. With L = 0 a write waits for its B forever, so a B that never comes is not logged, its store never leaves the op table and no fence is accepted. A change of ``WR_WDOG`` applies at once to every write in flight, so a write issued before the change times out between the bounds of the old and the new limit. Writes that time out together are logged one per cycle, lowest write-tracker entry first.
+**Write watchdog.** With ``WR_WDOG`` = L not zero, a write whose B has not arrived L cycles after its AW handshake times out within the same bound. A timeout logs cause 3 with the line's physical address and write-tracker entry and counts the write as finished for its store, so the store can leave the op table. The write-tracker entry stays allocated until the late B, so its ID is not reused and a later write with a common strobed byte to the same line keeps waiting for it. The late B frees the entry and reports nothing, whatever its BRESP. If the B never comes, the entry stays allocated until reset. A later write with a common strobed byte on that line then never goes out, and neither does any later ordered write when the lost one was ordered. The waiting line stalls its own perform pass and every later load and store line, because ``st`` sends store lines in order and ``xlat`` releases all lines in order. The cause-3 entry is then the only report, because a logged hang is preferred to a silent overwrite. With L = 0 a write waits for its B forever, so a B that never comes is not logged, its store never leaves the op table and no fence is accepted. A change of ``WR_WDOG`` applies at once to every write in flight, so a write issued before a change between two non-zero limits times out between the bounds of the old and the new limit. Writes do not age while the limit is 0, so a write issued then times out between L and L + L/4 + 8 cycles after a change to L. Writes that time out together are logged one per cycle, lowest write-tracker entry first.
 
 **Write errors.** A BRESP of SLVERR (cause 1) or DECERR (cause 2) is logged with the line's physical address and write-tracker entry. Memory may or may not hold the line's data.
 
@@ -432,11 +432,11 @@ For an op with data group ``vd`` (EMUL x nf registers), evl, ``vstart``, mask ``
 
 A load writes every active element with the memory value. A masked-off element is written with all ones when ``vma`` = 1 and is left unchanged otherwise. A tail element is written with all ones when ``vta`` = 1 and left unchanged otherwise. A mask load (``vlm.v``) treats its tail as agnostic, so its bytes from evl to the end of the register are all ones. Whole-register loads have no tail. With a fractional EMUL the tail runs to the end of the one register.
 
-A store writes the bytes of every active element to memory and nothing else. Within one op, when several elements write one byte, the highest element's value is the one left in memory.
+A store writes the bytes of every active element to memory and nothing else. Within one op, when several elements write one byte, the highest element's value is the one left in memory. For an unordered indexed store whose elements reach one byte through different virtual pages mapped to one frame, any of those elements' values may be left, because RVV 1.0 leaves its element order free (Vector Memory Consistency Model).
 
 A load that traps at element e has written every active element below e as above. Elements at and above e may hold their old value, their memory value, or all ones if they are agnostic. A store that traps at e writes exactly its active elements below e after commit and none at or above e. A fault-only-first load whose first fault is at e > 0 completes as done with ``m_cpl_vl_valid`` set and ``m_cpl_vl`` = e; elements at and above e follow the trapping-load rule. A fault at e = 0 traps.
 
-A fault binds to the lowest active element that has a byte on the faulting page (TLB fault) or in the failing line (AXI error). A masked-off element never faults. An op with several faults reports the lowest element, whatever order the faults arrive in.
+A fault binds to the lowest active element that has a byte on the faulting page (TLB fault) or in the failing line (AXI error). A masked-off element never faults. An op with several faults reports the lowest element, whatever order the faults arrive in. When that element has faults of different causes, for example an element across two pages with a page fault on one and an access fault on the other, either cause may be reported.
 
 An indexed load that traps at e must leave a restart correct even when its destination is also its index register. Before it reports the trap, the LSU writes the destination elements at and above e back from the group named by ``s_disp_vdold``, so the destination holds the pre-instruction values above the trap.
 
@@ -451,19 +451,19 @@ These are the outcomes wherever requests meet on one address or resource:
 - A younger store never affects an older load.
 - After a write timeout, its store leaves the op table before the late B, so a younger load held by that store may read the line's bytes as they were before the write. The timeout is logged, and the memory state of a timed-out write is undefined anyway.
 - Stores reach memory only after commit, in commit order for common bytes.
-- Loads are not ordered with each other, except that an ordered indexed op issues each line only after the previous line's R or B response has arrived, so another master sees its accesses in element order.
+- Loads are not ordered with each other, except that an ordered indexed op issues each line only after the previous line's R or B response has arrived, so another master sees its accesses in element order. Lines leave ``xlat`` in one order, so while a line of an ordered indexed load waits for the previous line's R beat, or a line of an ordered indexed store's perform pass waits for the previous line's B, the lines of every later load and store wait behind it.
 - A kill and the killed op's last read beat in the same cycle: the op is removed, the beat is discarded and its read ID returns to the free list.
 - A kill and the killed op's completion in the same cycle: the completion is presented and the core discards it. No completion of that op follows.
 - Commit and kill of the same tag in one cycle: not allowed.
-- Fence and traffic: the fence waits until the LSU is idle; its order with later dispatches is free.
+- Fence and traffic: the fence waits as described under Commit, kill and fence; its order with later dispatches is free.
 - Two writes to one VRF register in one cycle cannot happen: there is one write port.
 
 Contracts with the neighbors
 ----------------------------
 
-The core dispatches in program order, uses each tag at most once among uncommitted ops, commits in program order and only after completion, and never kills a committed tag. A tag may be reused as soon as its op is committed, and from the cycle after its kill when it is killed. The core never commits an op in the cycle in which it kills that op or an older one. Because a kill takes effect one cycle after ``s_kill_valid``, a removed load may still write its own destination group and a removed op may still present its completion in the kill cycle. The core discards that completion, so it neither commits the op nor frees its registers because of it, and vector issue must not hand the destination group to another op before the next cycle.
+The core dispatches in program order, uses each tag at most once among uncommitted ops, commits in program order and only after completion, and never kills a committed tag. A tag may be reused as soon as its op is committed, and an op with that tag may be accepted in the commit cycle itself. A killed tag may be reused from the cycle after its kill. The core never commits an op in the cycle in which it kills that op or an older one. Because a kill takes effect one cycle after ``s_kill_valid``, a removed load may still write its own destination group and a removed op may still present its completion in the kill cycle. The core discards that completion, so it neither commits the op nor frees its registers because of it, and vector issue must not hand the destination group to another op before the next cycle.
 
-Vector issue renames onto 128 physical registers and resolves register dependences. It dispatches an op only after every register the op reads has been written. A load's destination group is not read or written by any other op while the load is in the LSU. The destination group handed to a load already holds the previous architectural value of ``vd``, so undisturbed elements keep it; ``s_disp_vdold`` names the group that held that value before renaming and must stay allocated until the load commits. The LSU reads source registers only before it completes the op, so vector issue may reuse them once the completion is seen. A bound checker in the testbench asserts this contract.
+Vector issue renames onto 128 physical registers and resolves register dependences. It dispatches an op only after every register the op reads has been written. A load's destination group is not read or written by any other op while the load is in the LSU. The destination group handed to a load already holds the previous architectural value of ``vd``, so undisturbed elements keep it; ``s_disp_vdold`` names the group that held that value before renaming and must stay allocated until the load commits. A bound checker in the testbench asserts this contract. The LSU makes every source read request in a cycle before the one in which it presents the op's completion, so vector issue may reuse the source registers once the completion is seen.
 
 The TLB replies in request order. A store's physical pages are taken from its check and used again after commit without a new translation, so page-table changes affect it only after the next fence. A contiguous load that meets an older store in the op table has its pages checked before its pass. It then reads with the frames that the check returned and never translates those pages again, so a page-table change between the check and the pass affects it only after the next fence. A page whose check faulted makes the load trap, or trim if it is fault-only-first, at the lowest active element on that page, without a new translation.
 

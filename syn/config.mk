@@ -52,6 +52,6 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY_LB_ADDON = 0.10
 
-# Hold repair in CTS and global route may buffer up to half of the instances
+# Hold repair in CTS and global route may insert as many buffers as there are instances
 export PRE_CTS_TCL          = $(SYNTH_COPY_DIR)/hold_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(SYNTH_COPY_DIR)/hold_repair.tcl

@@ -105,18 +105,18 @@ Outside CI:
 | LMUL-8 `vse64` stream, base 64m + 8 | 0.9 lines/cycle | 0.977 | `make test` (`perf_vse64_misaligned`) |
 | Kill with 64 reads outstanding to the next accepted op (unit-stride loads) | 6 cycles | 1 | `make test` (`perf_kill_64_reads`) |
 | Kill with 64 reads outstanding from one gather to the next accepted op | 6 cycles | 1 | `make test` (`perf_kill_64_reads_gather`) |
-| `vluxei64`, random indices over 1 MiB | 0.85 elements/cycle | 0.977 | `make test` (`perf_gather_random`) |
+| `vluxei64`, random indices over 1 MiB | 0.85 elements/cycle | 0.977 on seeds 1 to 8 | `make test` (`perf_gather_random`, seed 1) |
 | `vluxei64`, every 8 elements in 2 lines, LMUL 1, unmasked / masked | 2.5 elements/cycle | 2.548 / 2.548 | `make test` (`perf_gather_8in2_lmul1`, `perf_gather_8in2_lmul1_masked`) |
 | `vluxei64`, every 8 elements in 2 lines, LMUL 8, unmasked / masked | 2.5 elements/cycle | 2.550 / 2.550 | `make test` (`perf_gather_8in2_lmul8`, `perf_gather_8in2_lmul8_masked`) |
 | Coverage of the RTL, line / branch | 90% | 100.0% / 99.7% | `make coverage` |
 
-Every figure in this table and the next was measured again, with the same values, by the 2-core clean-clone `.ci/run` of commit 6584061 (CI time), whose RTL is that of this tree. The streams run 96 ops under a 60-cycle read latency, a 20-cycle write response, no backpressure, a TLB that answers in 2 cycles and a core that commits each op as soon as it is done. Lines per cycle count the R (or W) beats from the first AR (or AW) to the last R (or B). The gather figures use the same memory, TLB and core.
+Every figure in this table and the next (seed 1 where a range of seeds is given) was measured again, with the same values, by the 2-core clean-clone `.ci/run` of commit 6584061 (CI time), whose RTL is that of this tree. The streams run 96 ops under a 60-cycle read latency, a 20-cycle write response, no backpressure, a TLB that answers in 2 cycles and a core that commits each op as soon as it is done. Lines per cycle count the R (or W) beats from the first AR (or AW) to the last R (or B). The gather figures use the same memory, TLB and core, and count the vl elements of every op (masked-off ones included) from the first AR to the last R. The random stream is 40 LMUL-8 ops on bases less than 16 KiB apart, which all use one set of 64 random 8-byte aligned indices over 1 MiB, and the 8-in-2 streams alternate between two adjacent lines within every group of eight elements. `make test` runs seed 1 of each test. Where a range of seeds is given, seeds 2 to 8 are runs of the same test on this tree by `dv/run_tests.sh`, with a test list that names those seeds.
 
 The figures below have no target. They measure the cases that the known issues name, under the same memory, TLB and core.
 
 | Figure | Measured | Make target |
 | --- | --- | --- |
-| `vluxei64`, random indices over 1 MiB, TLB reply in 4 cycles | 0.836 elements/cycle | `make test` (`perf_gather_random_tlb4`) |
+| `vluxei64`, random indices over 1 MiB, TLB reply in 4 cycles | 0.780 to 0.836 elements/cycle on seeds 1 to 8 (0.836 on seed 1) | `make test` (`perf_gather_random_tlb4`, seed 1) |
 | `vloxei64` (ordered), random indices over 1 MiB, LMUL 8 | 0.016 elements/cycle, 1.00 reads per distinct line | `make test` (`perf_gather_ordered_random`) |
 | `vsoxei64` (ordered), random indices over 1 MiB, LMUL 8 | 0.045 elements/cycle, 1.00 writes per distinct line | `make test` (`perf_scatter_ordered_random`) |
 | `vlseg2e32`, LMUL 1 | 2.312 elements/cycle, 0.144 lines/cycle, 2.00 reads per line | `make test` (`perf_vlseg2e32_lmul1`) |
@@ -182,10 +182,10 @@ Every run passed every step, with 39 of 39 mutant rows killed, proved equivalent
 - The RTL margin before layout is small on two cross-unit paths of `make synth`: the kill mask of `ojv_disp` to the coalescer's slot registers (+98.1 ps) and the paths from `rst_n` (+34.3 ps, between +13.5 and +484.7 ps in the earlier runs on other RTL, Synthesis, Results). Neither is in any layout run, because each crosses the units of the split (doc/synthesis.rst).
 - The synthesized netlist runs one directed test of 16 ops (`make netlist-test`), not the top-level testbench with its reference model and checkers, because Verilator 5.052 does not build a netlist of 513,439 cells (its module inliner grows with the square of each cell type's count) and Icarus does not run that class-based testbench (Synthesis, Netlist simulation). The netlist is not shown equivalent to the RTL by a formal check.
 - The formal proofs of the read side, completion and the store side are bounded (depths 12 to 28, doc/formal.rst), because abc pdr did not converge on them. Only the two setup-ID proofs of the AGU element engine are unbounded. `progress` runs with buffer errors at depth 26, and its failure at cycle 22 was a hang of a load whose last line a double-bit error left with no byte to write, fixed in `ojv_wb_place`. `kill` runs without buffer errors, because with them it does not reach depth 14 within its limit. The simulation twin of `progress` cannot fire on a load that never offers its completion. `dbe` covers contiguous lines only.
-- Ordered indexed loads issue one read at a time and ordered indexed stores one write at a time: `vloxei64` with random indices runs at 0.016 elements per cycle and `vsoxei64` at 0.045 (`make test`). No target covers them. Under the random tests' latencies an ordered `vloxei8` of 512 elements takes about 38,000 cycles, longer than the testbench's 20,000-cycle watchdog, which therefore allows one round trip per element of a held ordered op.
+- Ordered indexed loads issue one read at a time and ordered indexed stores one write at a time, and the lines of later ops wait behind them (Interface specification, Ordering): `vloxei64` with random indices runs at 0.016 elements per cycle and `vsoxei64` at 0.045 (`make test`). No target covers them. Under the random tests' latencies an ordered `vloxei8` of 512 elements takes about 38,000 cycles, longer than the testbench's 20,000-cycle watchdog, which therefore allows one round trip per element of a held ordered op.
 - A dense strided or segment line that holds more than eight pieces is read once per eight pieces: `vlseg2e32`, `vlseg4e16` and `vlseg8e8` at LMUL 1 read each line 2, 4 and 8 times (`make test`). A strided pass that starts at vstart > 0 spends 10 cycles on vstart x stride. No target covers these cases.
 - Segment stores write such a line once per eight pieces in the same way: `vsseg2e32`, `vsseg4e16` and `vsseg8e8` at LMUL 1 write each line 2, 4 and 8 times and run at 2.071, 1.467 and 0.756 elements per cycle (`make test`). No target covers them.
-- A TLB credit comes back in the cycle after its reply, so that `s_tlb_valid` has no path to `m_tlb_valid` (review row L7). With a TLB that answers in 4 cycles the random gather runs at 0.836 elements per cycle, below the 0.85 that the target asks with the 2-cycle TLB it assumes (0.977 there).
+- A TLB credit comes back in the cycle after its reply, so that `s_tlb_valid` has no path to `m_tlb_valid` (review row L7). A TLB that answers in 4 cycles then takes at most four requests in five cycles, and nearly every element of the random gather needs a request of its own (2,350 to 2,537 requests for its 2,560 elements). With such a TLB the random gather runs at 0.780 to 0.836 elements per cycle on seeds 1 to 8 (Measured results), below the 0.85 that the target asks with the 2-cycle TLB it assumes (0.977 there).
 - wb has one restore slot: while a trapping indexed load restores its destination from `s_disp_vdold`, a second one waits at the head of the completion queue with every completion behind it. The restore reads one old register at a time.
 - Coverage counts Verilator's line and branch points; continuous assignments without `?:` (most of the decode in `ojv_disp`) carry no point, and expression and toggle coverage are not collected.
 - The co-simulation runs QEMU in place of Spike, on three fault-free programs with vstart 0; traps, kills and vstart > 0 are not co-simulated (doc/cosim.rst).
