@@ -191,6 +191,7 @@ Every run passed every step, with 39 of 39 mutant rows killed, proved equivalent
 - The co-simulation runs QEMU in place of Spike, on three fault-free programs with vstart 0; traps, kills and vstart > 0 are not co-simulated (doc/cosim.rst).
 - A write to `CE_*` or to `IRQ_STATUS` [1] in the cycle of a new event keeps that cycle's count (the event wins), and a dropped cause-7 error sets only `IRQ_STATUS` [1], not [2].
 - Environment faults. A compliant environment answers every AR with one R beat and every AW with one B response within the watchdog limits, and every TLB request with exactly one reply, and then none of the cases below happens. Where a line waits for such a response, every later load and store line waits behind it until reset, because `xlat` releases lines in one order. A read beat that never comes makes its load trap with an access fault (cause 5) at the watchdog limit, with no log entry and no interrupt, and its read ID stays allocated until reset. If the line is ordered, the next ordered load line never issues. A B response that never comes is logged as cause 3 with the line and AWID and sets `IRQ_STATUS` [0]. Its write-tracker entry stays allocated until reset, so a later write with a strobed byte in common on that line never goes out, and neither does any later ordered write when the lost one was ordered. With `RD_WDOG` or `WR_WDOG` at 0 the op waits for its response forever, nothing is logged and no fence is accepted. A TLB reply that never comes stops every later line with nothing logged, because the port has no watchdog, and a TLB that skips one reply and answers later requests has each of those replies taken for the request before it, because a reply carries no tag. After a write timeout its store leaves the op table before the late B, so a younger load held by that store may read the line as it was before the write (Interface specification, Ordering). No test drives a lost TLB reply or a watchdog limit of 0.
+- Reference model and core model gaps, found by reading and reached by no test. The reference model expects the highest element's value on every byte that a store writes, also for an unordered indexed store whose elements reach one byte through two virtual pages mapped to one frame, where the interface specification leaves the value free (Element semantics), so such a test would fail on a correct block. The reference model and the decode in `ojv_lsu_chk` take a mask op with `width` 5, 6 or 7 as legal, while the block traps it with cause 2 as the specification says, and `illegal` dispatches no such op, no illegal op with vl = 0 and no op other than unit-stride with a nonzero `umop`. The core model never dispatches a tag in the cycle of its commit, which only the bounded proof `once` covers (doc/formal.rst). No check of the testbench would catch a source register read requested in the cycle of the op's completion.
 - Checker gaps. The st checker follows every op-table entry by its generation (doc/formal.rst, Store properties): an AW must carry a line item of its entry's current store, taken after that store completed and while `ord` holds it committed and performing, and every capture write, slot read and image read must belong to that store. Every store item now carries the generation of its entry from the AGU's take of its perform pass, through the contiguous walker, the coalescer and `xlat`, and `st` takes it only while that generation holds the entry (`a_sl_gen_current`, doc/formal.rst, Store properties). Inside the AGU only the pass is followed up to the register where an item is made, so an item that the walker or the element engine's address pipe builds for a later pass of the same entry from state left over from an earlier pass is not caught. The checker's shadows follow when each register loads, not what it holds, so a register that keeps an old item while its engine moves on is caught only where the item's entry, tag or kind differs from its stamp (`a_lq_stamped`). doc/formal.rst gives a planted fault of each kind and what fired on it. The check pass of a killed list store in the AGU or `xlat` is not followed, nor is any address. `make formal` proves the setup IDs of review row L8 (`a_setup_id_distinct`, `a_setup_landing_owned`) without a bound on `ojv_agu_elem_setup` alone, with the walker assumed; the data of the operands and everything after the walker are not proved. The fill generator's ID in the address pipe is not kept clear of IDs still in flight; by reasoning this can only hold back the last beat of a pass, which no test shows.
 - The equivalence proofs of mutant rows `M42` and `M44` compare the mutated register's next value only where its valid bit is set. That every read of those registers is gated by that bit is argued in doc/mutants.rst, not proved.
 - CI time. The 2-core clean-clone run of 6584061 took 48 min 49 s, and the 6-core run of 2f8d984, which adds ten short top-level runs and the store-item generation checker, 20 min 56 s (CI time above). That last commit has not been timed on two cores; from its CPU time, about the same as the 2-core run's, it should take about 50 minutes there. Wall-clock limits remain on single runs (120 s per unit testbench run, 300 s per top-level run, 500 s per proof) and can fail a correct run on a starved machine: on the shared machine at `nice 10` the st unit run once took 130 s of wall time for 13 s of CPU.
