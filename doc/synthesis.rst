@@ -136,7 +136,7 @@ The synthesized netlist has no placement and therefore no wire load, and its res
 Results
 -------
 
-``make synth`` was run nine times. The ninth, in a later session on the RTL of the eighth, gave the same cells, area and slacks in 54 minutes at a peak of 4.9 GB, so the table shows the eighth only. The first three ran on the RTL before the element engine landed: first as the flow was set up, then after each of two changes to the kill filter of the completion output. The fourth ran on the RTL with the element engine, the coalescer and the list fills, before the list-store logic of ``ojv_ord``, ``ojv_xlat`` and the page list landed. The fifth ran on the RTL with the list-store logic, and a sixth run of that same RTL gave the same figures. The seventh ran on the RTL of commit cfdcca2, with SECDED on the three arrays, both watchdogs and the complete register map, before commit 6037081 added a compare with zero to the index read-ahead limit of ``ojv_agu_elem_walk``. The eighth ran on the RTL of this release (commit 4f2c47e), which removed the two paths from an input to an output, split five modules and changed the identification register. Earlier runs of this RTL did not finish, because they were stopped by the kernel for lack of memory or to free the machine. The first three took 14 to 19 minutes, the fourth to sixth about 35 minutes each and the seventh about 50 minutes on a loaded machine, most of it in ABC. The eighth took 98 minutes on a machine with a load average above 20 (88 minutes in the Yosys step, most of it in ABC, and 9 minutes for the report), and Yosys peaked at 4.9 GB.
+``make synth`` was run ten times. The ninth, on the RTL of the eighth, gave the same cells, area and slacks in 54 minutes at a peak of 4.9 GB, so the table leaves it out. The tenth ran on the RTL of this release (commit 2f6b37f), in which ``ojv_disp`` also looks up a kill among the op accepted in the kill cycle, in 49 minutes at a peak of 5.0 GB beside one layout run and four simulation jobs. The first three ran on the RTL before the element engine landed: first as the flow was set up, then after each of two changes to the kill filter of the completion output. The fourth ran on the RTL with the element engine, the coalescer and the list fills, before the list-store logic of ``ojv_ord``, ``ojv_xlat`` and the page list landed. The fifth ran on the RTL with the list-store logic, and a sixth run of that same RTL gave the same figures. The seventh ran on the RTL of commit cfdcca2, with SECDED on the three arrays, both watchdogs and the complete register map, before commit 6037081 added a compare with zero to the index read-ahead limit of ``ojv_agu_elem_walk``. The eighth ran on the RTL of commit 4f2c47e, which removed the two paths from an input to an output, split five modules and changed the identification register. Earlier runs of this RTL did not finish, because they were stopped by the kernel for lack of memory or to free the machine. The first three took 14 to 19 minutes, the fourth to sixth about 35 minutes each and the seventh about 50 minutes on a loaded machine, most of it in ABC. The eighth took 98 minutes on a machine with a load average above 20 (88 minutes in the Yosys step, most of it in ABC, and 9 minutes for the report), and Yosys peaked at 4.9 GB.
 
 .. list-table::
    :header-rows: 1
@@ -148,7 +148,8 @@ Results
      - With the element engine
      - With list stores
      - cfdcca2
-     - This release (4f2c47e)
+     - 4f2c47e
+     - This release (2f6b37f)
    * - Cells, macros included
      - 223,336
      - 226,282
@@ -157,12 +158,14 @@ Results
      - 478,157
      - 515,172
      - 513,439
+     - 514,946
    * - Macros (``fakeregfile_64x64``)
      - 26
      - 26
      - 26
      - 29
      - 29 and 8 ``fakeregfile_128x64``
+     - 33 and 8 ``fakeregfile_128x64``
      - 33 and 8 ``fakeregfile_128x64``
      - 33 and 8 ``fakeregfile_128x64``
    * - Area of cells and macros
@@ -173,6 +176,7 @@ Results
      - 68,473 µm²
      - 74,851 µm²
      - 74,675 µm²
+     - 74,681 µm²
    * - WNS at WC
      - -197.9 ps
      - -105.9 ps
@@ -181,10 +185,12 @@ Results
      - 0 (worst slack +116.4 ps)
      - 0 (worst slack +74.7 ps)
      - 0 (worst slack +98.1 ps)
+     - 0 (worst slack +11.6 ps)
    * - TNS at WC
      - -197.9 ps
      - -4,783.9 ps
      - -1.3 ps
+     - 0
      - 0
      - 0
      - 0
@@ -197,6 +203,7 @@ Results
      - 0
      - 0
      - 0
+     - 0
    * - Worst slack of paths from ``rst_n`` at WC
      - +262.3 ps
      - +147.3 ps
@@ -205,6 +212,7 @@ Results
      - +228.1 ps
      - +154.0 ps
      - +34.3 ps
+     - +182.5 ps
    * - Worst register-to-register slack at WC
      - +647.3 ps
      - +515.5 ps
@@ -213,6 +221,7 @@ Results
      - +152.5 ps
      - +110.6 ps
      - +98.1 ps
+     - +11.6 ps
    * - Max slew / max capacitance violations
      - 88 / 3
      - 91 / 3
@@ -221,12 +230,13 @@ Results
      - 225 / 5
      - 156 / 4
      - 266 / 5
+     - 158 / 4
 
 In the first run the one failing path ran from the kill port to the completion port within the same cycle. ``ojv_disp`` selected the killed tag's sequence number (64 to 1), formed 64 sequence distances into a kill mask, and ``ojv_cpl_arb`` selected the output tag's bit of that mask (64 to 1) to gate ``m_cpl_valid``. The interface then required that no completion is seen in the cycle of its kill, so the gate stayed combinational until the interface changed (review row L6).
 
 The first change registers, for the completion picked into the output register, the set of held tags at or before it in dispatch order, so the output gate is one lookup of that set by ``s_kill_tag``. That moved the failure to the set itself, because the pick still depended on the kill of the same cycle through the offer filter. The second change filters offers by the registered kill only; an offer granted in the cycle of its kill reaches the output register and is suppressed there one cycle later (review row L5). After it, the kill port reaches only the output gate and the registered kill mask. The path from ``s_kill_tag`` to ``m_cpl_valid`` (a 64-to-1 select and one gate, in the 940 ps that the SDC leaves for a path from an input to an output) failed by 1.3 ps in the third run and passed in the fourth, with the same RTL on that path, so its margin is within what ABC's mapping moves from run to run.
 
-In the fourth run the worst paths run from the op record of an ``ojv_ord`` entry into the slot registers of the coalescer (``u_agu.u_coal.slot_pcs_reg``) with +36.8 ps, and the reset fan-out has +13.5 ps. In the fifth run, on the RTL with the list-store logic and the page list of 1,024 entries in eight 128-word tiles, no endpoint fails: the worst paths run from the op record of an ``ojv_ord`` entry to the port-A register output ``m_vrfa_reg`` (+116.4 ps) and into the coalescer's slots (+152.5 ps), and the reset fan-out has +228.1 ps. The mapping moves these figures from run to run by tens of picoseconds, as the kill path shows. In the seventh run, with 576-bit arrays and the SECDED encoders and decoders, the worst endpoint is the kill path from ``s_kill_tag`` to ``m_cpl_valid`` (+74.7 ps), the worst register-to-register paths run from the registered kill mask of ``ojv_disp`` into the coalescer's slots (+110.6 ps), and the reset fan-out has +154.0 ps. The reassembly buffer, the data slots and the operand images take nine 64x64 tiles each and the read descriptors six, so the design has 33 ``fakeregfile_64x64`` and 8 ``fakeregfile_128x64``. In the eighth run, on the RTL of this release, no endpoint fails and the summary lists no path from an input to an output, so the port-to-port check of ``make synth`` passes on the full netlist. The five worst endpoints, which are also the worst register-to-register paths, run from the registered kill mask of ``ojv_disp`` into the coalescer's slots (``u_agu.u_coal.slot_pcs_reg``) with +98.1 ps. The reset fan-out has only +34.3 ps, the smallest margin it has had since the fourth run, and is still left to layout, where the reset tree is buffered. All these figures will shrink in layout, because the netlist has no wire parasitics yet and its high-fanout nets are buffered only by ABC.
+In the fourth run the worst paths run from the op record of an ``ojv_ord`` entry into the slot registers of the coalescer (``u_agu.u_coal.slot_pcs_reg``) with +36.8 ps, and the reset fan-out has +13.5 ps. In the fifth run, on the RTL with the list-store logic and the page list of 1,024 entries in eight 128-word tiles, no endpoint fails: the worst paths run from the op record of an ``ojv_ord`` entry to the port-A register output ``m_vrfa_reg`` (+116.4 ps) and into the coalescer's slots (+152.5 ps), and the reset fan-out has +228.1 ps. The mapping moves these figures from run to run by tens of picoseconds, as the kill path shows. In the seventh run, with 576-bit arrays and the SECDED encoders and decoders, the worst endpoint is the kill path from ``s_kill_tag`` to ``m_cpl_valid`` (+74.7 ps), the worst register-to-register paths run from the registered kill mask of ``ojv_disp`` into the coalescer's slots (+110.6 ps), and the reset fan-out has +154.0 ps. The reassembly buffer, the data slots and the operand images take nine 64x64 tiles each and the read descriptors six, so the design has 33 ``fakeregfile_64x64`` and 8 ``fakeregfile_128x64``. In the eighth run, on the RTL of this release, no endpoint fails and the summary lists no path from an input to an output, so the port-to-port check of ``make synth`` passes on the full netlist. The five worst endpoints, which are also the worst register-to-register paths, run from the registered kill mask of ``ojv_disp`` into the coalescer's slots (``u_agu.u_coal.slot_pcs_reg``) with +98.1 ps. The reset fan-out has only +34.3 ps, the smallest margin it has had since the fourth run, and is still left to layout, where the reset tree is buffered. In the tenth run, on the RTL of this release, no endpoint fails and no path runs from an input to an output. The five worst endpoints run from the op record of an ``ojv_ord`` entry into the coalescer's slots with +11.6 ps, and the reset fan-out has +182.5 ps. The change of ``ojv_disp`` is on neither path, and no path through its kill lookup is among the five worst. All these figures will shrink in layout, because the netlist has no wire parasitics yet and its high-fanout nets are buffered only by ABC.
 
 Netlist simulation
 ------------------
@@ -435,7 +445,7 @@ The SDC's 50 ps minimum input delay is well below the insertion delay of a unit'
 
 We therefore raise the limit for every ``repair_timing`` of the CTS and global-route steps, first to 50% and then to 100% of the instances. ``syn/hold_repair.tcl`` wraps the flow's ``repair_timing_helper`` so that it adds ``-max_buffer_percent``, and ``syn/config.mk`` names that file as the flow's ``PRE_CTS_TCL`` and ``PRE_GLOBAL_ROUTE_TCL`` hooks (``make synth`` and ``make pnr`` copy it next to the config). The limit only bounds the effort of the repair. The clock, the port delays and the rest of the flow settings stay as they were. With 50%, CTS of ``agu_lfill`` met hold with 1,598 buffers. ``rtrk`` still stopped at 50%: its AXI read data goes from the ports through one input buffer into the write data of the reassembly macros, whose clock arrives about 355 ps after the edge at the slow corner (390 ps at its flops), and after 15,899 buffers hold was still at -71.2 ps. At 100% CTS met hold with 18,205 buffers, but the detailed placement that follows the repair inside the CTS step could not place all of them (DPL-0036), so ``rtrk`` is listed as missed after these two attempts. Registering the read data before the macros would not help, because the input flops need the same chains.
 
-The runs of ``regs``, ``cpl_arb``, ``disp`` and ``agu_porta`` (RTL d95127f) and of ``ord`` (RTL abfea54) were made before this change. None of them reached the old limit (``regs`` inserted 193 hold buffers, ``disp`` 5, ``ord`` 4,484, ``cpl_arb`` and ``agu_porta`` none), so the new limit would not have changed them. Their units' files are the same on this release's RTL (``git diff`` of each unit's files against the commit it ran on is empty), so their results stand.
+The runs of ``regs``, ``cpl_arb`` and ``agu_porta`` (RTL d95127f) and of ``ord`` (RTL abfea54) were made before this change. None of them reached the old limit (``regs`` inserted 193 hold buffers, ``ord`` 4,484, ``cpl_arb`` and ``agu_porta`` none), so the new limit would not have changed them. ``disp`` ran again with the 100% limit on the RTL of 2f6b37f and inserted 1,370 hold buffers in CTS (5 in its earlier run on d95127f). Their units' files are the same on this release's RTL (``git diff`` of each unit's files against the commit it ran on is empty), so their results stand.
 
 The kill path of xlat
 ~~~~~~~~~~~~~~~~~~~~~
@@ -480,13 +490,13 @@ Every figure below is from ``make pnr-RUN`` and the output of ``syn/pnr_check.py
      - 17 min
      - pass
    * - ``make pnr-disp``
-     - d95127f
-     - 16,234
-     - 2,229.0 µm²
-     - +25.1 / +48.1 ps
-     - +505.7 / +33.0 ps
+     - 2f6b37f
+     - 16,787
+     - 2,262.3 µm²
+     - +19.5 / +47.3 ps
+     - +481.3 / +32.0 ps
      - 0 / 0
-     - 189 min
+     - 39 min
      - pass
    * - ``make pnr-agu_porta``
      - d95127f

@@ -128,14 +128,14 @@ The figures below have no target. They measure the cases that the known issues n
 
 | Synthesis at the slow corner (WC), 2350 ps clock | Measured | Make target |
 | --- | --- | --- |
-| Cells, macros included / macros | 513,439 / 41 (33 `fakeregfile_64x64`, 8 `fakeregfile_128x64`) | `make synth` |
-| Area | 74,674.5 µm² | `make synth` |
-| WNS / TNS / failing endpoints | 0 / 0 / 0 (worst slack +98.1 ps, `u_disp.kill_mask` to `u_agu.u_coal.slot_pcs_reg`) | `make synth` |
-| Worst slack of paths from `rst_n` | +34.3 ps | `make synth` |
+| Cells, macros included / macros | 514,946 / 41 (33 `fakeregfile_64x64`, 8 `fakeregfile_128x64`) | `make synth` |
+| Area | 74,680.5 µm² | `make synth` |
+| WNS / TNS / failing endpoints | 0 / 0 / 0 (worst slack +11.6 ps, `u_ord.rec_reg` to `u_agu.u_coal.slot_pcs_reg`) | `make synth` |
+| Worst slack of paths from `rst_n` | +182.5 ps | `make synth` |
 | Paths from an input port other than `rst_n` to an output port | 0 | `make synth` |
-| Wall time / peak memory | 54 min / 4.9 GB, on the 8-core machine beside six layout runs (load average near 20) | `make synth` |
+| Wall time / peak memory | 49 min / 5.0 GB, on the 8-core machine beside a layout run and four simulation jobs | `make synth` |
 
-These come from the run of `make synth` on this tree, whose RTL has not changed since commit 4f2c47e (Synthesis, Results). An earlier run on the same RTL gave the same cells, area and slacks in 98 minutes on a busier machine. The netlist has no placement and no wire load. The flow also reports 266 maximum-slew and 5 maximum-capacitance violations, which synthesis does not repair. The full netlist is not laid out, and the unit runs below repair their own before routing. The worst path runs from the kill mask of `ojv_disp` to the coalescer's slot registers, between two units that the layout split puts in different runs.
+These come from the run of `make synth` on the RTL of this tree, commit 2f6b37f, which changed only `ojv_disp` since the run before it on 4f2c47e (Synthesis, Results). The netlist has no placement and no wire load. The flow also reports 158 maximum-slew and 4 maximum-capacitance violations, which synthesis does not repair. The full netlist is not laid out, and the unit runs below repair their own before routing. The worst paths run from the op record of an `ojv_ord` entry to the coalescer's slot registers, between two units that the layout split puts in different runs. On 4f2c47e the same paths had +98.1 ps with the registered kill mask of `ojv_disp` as their start, and the paths from `rst_n` +34.3 ps. The change of `ojv_disp` touches neither path, so the difference is the spread of ABC's mapping from run to run (Synthesis, Results).
 
 Layout (`make pnr`) runs unit by unit from one config and SDC at the 2350 ps clock (Synthesis, Layout). `disp`, `ord`, `xlat`, `rtrk`, `regs`, `cpl_arb` and the parts of `ojv_agu` other than the element engine run at product size; `wb` runs at VLEN 128 with 16 read IDs, `st` at VLEN 128 with 8 write-tracker entries and `agu_elem` at VLEN 128 (61,123 cells at product size). After synthesis every run holds fewer than 50,000 cells but `st` (51,711). Seven runs of the split have passed every check of `syn/pnr_check.py`:
 
@@ -143,13 +143,13 @@ Layout (`make pnr`) runs unit by unit from one config and SDC at the 2350 ps clo
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `regs` | 3,224 | 405.9 µm² | +587.2 / +5.5 ps | +862.9 / +22.1 ps | 0 / 0 | 31 min | `make pnr-regs` | d95127f |
 | `cpl_arb` | 1,016 | 105.7 µm² | +323.8 / +29.0 ps | +669.8 / +38.5 ps | 0 / 0 | 17 min | `make pnr-cpl_arb` | d95127f |
-| `disp` | 16,234 | 2,229.0 µm² | +25.1 / +48.1 ps | +505.7 / +33.0 ps | 0 / 0 | 189 min | `make pnr-disp` | d95127f |
+| `disp` | 16,787 | 2,262.3 µm² | +19.5 / +47.3 ps | +481.3 / +32.0 ps | 0 / 0 | 39 min | `make pnr-disp` | 2f6b37f |
 | `agu_porta` | 97 | 10.3 µm² | +701.2 / +31.7 ps | +835.4 / +41.6 ps | 0 / 0 | 9 min | `make pnr-agu_porta` | d95127f |
 | `ord` | 31,699 | 4,422.2 µm² | +80.0 / +101.6 ps | +538.1 / +48.1 ps | 0 / 0 | 216 min | `make pnr-ord` | abfea54 |
 | `agu_lfill` | 6,757 | 801.3 µm² | +777.3 / +11.6 ps | +865.0 / +25.6 ps | 0 / 0 | 109 min | `make pnr-agu_lfill` | 4f2c47e |
 | `agu_elem_rest` | 5,245 | 611.3 µm² | +352.9 / +9.5 ps | +682.7 / +24.2 ps | 0 / 0 | 13 min | `make pnr-agu_elem_rest` | 4f2c47e |
 
-Cells are counted after layout and leave out fill and tap cells. The files of each unit in these runs are the same as in this tree, whose RTL has not changed since 4f2c47e; the earlier RTL commits differ only in `ojv_agu_elem_setup`, `ojv_wb_place`, `ojv_ord` (before the `ord` run) and `ojv_st_cap_img`. The runs shared the 8-core machine with other flow runs and the simulation work, so their wall times are long.
+Cells are counted after layout and leave out fill and tap cells. The files of each unit in these runs are the same as in this tree, whose RTL is that of 2f6b37f. The earlier RTL commits differ only in `ojv_agu_elem_setup`, `ojv_wb_place`, `ojv_ord` (before the `ord` run), `ojv_st_cap_img` and `ojv_disp`, which only the `disp` run reads. The runs shared the 8-core machine with other flow runs and the simulation work, so their wall times are long.
 
 Hold repair sets the count of most of these runs. The SDC gives every input port a minimum delay of 50 ps, against a clock tree insertion delay of 170 to 390 ps, so every flop and macro pin fed straight from a port needs a chain of hold buffers. The flow's default limit on those buffers, 20% of the instances, stopped the first `agu_lfill` run, and `syn/hold_repair.tcl` raised it for every run, first to 50% and then, for the second `rtrk` attempt, to 100%. The limit bounds only the repair effort and changes no constraint, and every run in the table inserted fewer buffers than the limit it ran with, so the raised limit leaves it as it was.
 
@@ -179,7 +179,7 @@ Every run passed every step, with 39 of 39 mutant rows killed, proved equivalent
 ## Known issues
 
 - Layout sign-off is not done. Seven runs of the split pass (`regs`, `cpl_arb`, `disp`, `agu_porta`, `ord`, `agu_lfill`, `agu_elem_rest`). Three are missed after two attempts each: `xlat` by 39.6 ps of WC setup in clock tree synthesis on a path from its kill ports, `st` by 13.3 ps of BC hold after routing on the write-address pins of a slot macro, and `rtrk`, whose hold repair of the AXI read data into the reassembly macros either stopped at its buffer limit (-71.2 ps) or met hold and then could not place the buffers. `wb` has no result: its detailed routing needs about 16 GB and was stopped by the out-of-memory killer beside other runs. `agu_coal` and `agu_contig` were stopped in detailed routing and have no result, and `agu_elem` (now at VLEN 128) was in detailed routing at the cut. `ojv_agu` whole (87,236 cells at VLEN 128) and the wiring of `ojv_lsu` between the laid-out units are in no run. A unit run gives a path that crosses the unit from an input to an output both 30% port delays; `ojv_ord`, `ojv_xlat`, `ojv_disp`, `ojv_cpl_arb` and `ojv_agu_contig` have such paths (kill and ready feed-throughs), and the `xlat` miss is one of them. The hold buffers that the 50 ps minimum input delay asks for dominate the cell count of the units with wide inputs (Synthesis, Hold repair).
-- The RTL margin before layout is small on two cross-unit paths of `make synth`: the kill mask of `ojv_disp` to the coalescer's slot registers (+98.1 ps) and the paths from `rst_n` (+34.3 ps, between +13.5 and +484.7 ps in the earlier runs on other RTL, Synthesis, Results). Neither is in any layout run, because each crosses the units of the split (doc/synthesis.rst).
+- The RTL margin before layout is small on the cross-unit paths into the coalescer's slot registers in `make synth`: +11.6 ps from the op record of `ojv_ord` on this tree, and +36.8 to +152.5 ps in the earlier runs from `ojv_ord` or from the kill mask of `ojv_disp`. The paths from `rst_n` have +182.5 ps (between +13.5 and +484.7 ps in the earlier runs, Synthesis, Results). None of these paths is in any layout run, because each crosses the units of the split (doc/synthesis.rst).
 - The synthesized netlist runs one directed test of 16 ops (`make netlist-test`), not the top-level testbench with its reference model and checkers, because Verilator 5.052 does not build a netlist of 513,439 cells (its module inliner grows with the square of each cell type's count) and Icarus does not run that class-based testbench (Synthesis, Netlist simulation). The netlist is not shown equivalent to the RTL by a formal check.
 - The formal proofs of the read side, completion and the store side are bounded (depths 12 to 28, doc/formal.rst), because abc pdr did not converge on them. Only the two setup-ID proofs of the AGU element engine are unbounded. `progress` runs with buffer errors at depth 26, and its failure at cycle 22 was a hang of a load whose last line a double-bit error left with no byte to write, fixed in `ojv_wb_place`. `kill` runs without buffer errors, because with them it does not reach depth 14 within its limit. The simulation twin of `progress` cannot fire on a load that never offers its completion. `dbe` covers contiguous lines only.
 - Ordered indexed loads issue one read at a time and ordered indexed stores one write at a time, and the lines of later ops wait behind them (Interface specification, Ordering): `vloxei64` with random indices runs at 0.016 elements per cycle and `vsoxei64` at 0.045 (`make test`). No target covers them. Under the random tests' latencies an ordered `vloxei8` of 512 elements takes about 38,000 cycles, longer than the testbench's 20,000-cycle watchdog, which therefore allows one round trip per element of a held ordered op.
