@@ -270,7 +270,11 @@ module ojv_tb_top;
     bit [NUM_BLOCKS-1:0] src_blocks;
     vreg_t snap[8];
     longint unsigned kill_at;
+    bit kill_at_accept;
   } entry_t;
+
+  // kill_after value of push: the core kills the op in the cycle it is accepted
+  localparam int KILL_AT_ACCEPT = -2;
 
   // Program templates: ops still to dispatch, in program order
   op_t program_ops[$];
@@ -302,6 +306,7 @@ module ojv_tb_top;
 
   // Statistics and hooks
   int completions = 0, commits = 0, kills = 0, kills_ops = 0, traps = 0, trims = 0;
+  int kills_at_accept = 0;
   int dropped_completions = 0;
   int accepts = 0;
   longint unsigned last_kill_at = 0;
@@ -790,6 +795,7 @@ module ojv_tb_top;
            rob.size() - k,
            now
            ));
+    if (rob[k].accepted_at == now) kills_at_accept++;
     remove_from(k, 1);
     kills++;
     last_kill_at = now;
@@ -817,6 +823,7 @@ module ojv_tb_top;
     e = '{default: 0};
     e.op = op;
     e.kill_at = (kill_after >= 0) ? now + longint'(kill_after) : 0;
+    e.kill_at_accept = kill_after == KILL_AT_ACCEPT;
     e.arch_block = -1;
     if (!op.raw) begin
       e.op.vmask = phys(0);
@@ -933,6 +940,7 @@ module ojv_tb_top;
   function automatic void decide();
     int trap_idx;
     int kill_idx = -1;
+    bit kill_presented = 0;
     bit commit_now = 0;
     bit presented;
 
@@ -970,10 +978,18 @@ module ojv_tb_top;
         end
       end
     end
-    if (kill_idx < 0 && kill_per_mille != 0 && $urandom_range(999) < kill_per_mille) begin
-      int candidates[$];
-      foreach (rob[i]) if (rob[i].accepted && !(commit_now && i == 0)) candidates.push_back(i);
-      if (candidates.size() != 0) kill_idx = candidates[$urandom_range(candidates.size()-1)];
+    if (kill_idx < 0 && kill_per_mille != 0) begin
+      int draw = $urandom_range(999);
+      if (draw < kill_per_mille) begin
+        int candidates[$];
+        // The lowest eighth of the kill draws, rounded up, names the op
+        // presented next instead, so that it is killed in the cycle it is
+        // accepted. A held op is still drawn, which keeps the random sequence
+        // of the runs as it was up to the first such kill.
+        kill_presented = draw < (kill_per_mille + 7) / 8;
+        foreach (rob[i]) if (rob[i].accepted && !(commit_now && i == 0)) candidates.push_back(i);
+        if (candidates.size() != 0) kill_idx = candidates[$urandom_range(candidates.size()-1)];
+      end
     end
     if (kill_idx >= 0 && commit_now && kill_idx == 0) commit_now = 0;
 
@@ -1002,6 +1018,13 @@ module ojv_tb_top;
     end
     if (presented) drive_disp(rob.size() - 1);
     else idle_disp();
+
+    // Kill of the presented op. It takes effect only if the op is accepted in
+    // that cycle; while s_disp_ready is low it names a tag that is not held.
+    if (presented && (kill_presented || (kill_idx < 0 && rob[rob.size()-1].kill_at_accept))) begin
+      s_kill_valid <= 1;
+      s_kill_tag   <= 6'(rob[rob.size()-1].tag);
+    end
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -1343,7 +1366,7 @@ module ojv_tb_top;
 
   function automatic void report_stats();
     info($sformatf(
-         "stats: accepts %0d completions %0d (dropped at kill %0d) commits %0d traps %0d trims %0d kills %0d (ops %0d) AR %0d AW %0d TLB %0d (miss %0d)",
+         "stats: accepts %0d completions %0d (dropped at kill %0d) commits %0d traps %0d trims %0d kills %0d (ops %0d, %0d in the accept cycle) AR %0d AW %0d TLB %0d (miss %0d)",
          accepts,
          completions,
          dropped_completions,
@@ -1352,6 +1375,7 @@ module ojv_tb_top;
          trims,
          kills,
          kills_ops,
+         kills_at_accept,
          u_axi.ar_count,
          u_axi.aw_count,
          u_tlb.requests_total,
