@@ -58,6 +58,8 @@ Tests
      - a committed store's tag reused by a younger load that is then killed; the store must still perform
    * - ``kill_meets_completion``
      - 200 rounds of a short load and a younger load killed at an offset swept across the older load's completion; the older load completes exactly once
+   * - ``kill_at_accept``, ``kill_at_accept_illegal_noop``, ``kill_at_accept_last_entry``
+     - an op is killed in the cycle it is accepted, by a kill that names its own tag, and a new op takes the tag in the next cycle. The removed ops are ``vle8.v`` and ``vse8.v`` with vl = 64, other unit-stride loads and stores, illegal ops and ops with vstart >= evl. In the first two tests half the rounds have one to three older ops held over the kill, which must complete and commit. In ``kill_at_accept_last_entry`` eight uncommitted stores fill the op table, and the test first counts from ``s_disp_ready`` how many ops the block takes in behind them. Each round then offers one op fewer, so the removed op takes the last free place. The new op must be accepted within 6 cycles of the kill and takes that place again, so the op offered behind it must wait. Removed ops use pages that no other op touches, and any TLB request, AR or AW to those pages fails the test, as do a VRF write to the freed group of a removed load and any completion of the tag other than the new op's one. After a removed store, four uncommitted LMUL-8 stores must get all 32 data slots, and every round ends with a fence.
    * - ``store_remap_before_perform``
      - a completed store's pages are remapped without a fence before its commit; the store writes the frames found by its check and the TLB is not asked again
    * - ``store_trap_partial_load``, ``store_trap_partial_load_alias``

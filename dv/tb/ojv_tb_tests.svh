@@ -1666,6 +1666,395 @@ task automatic test_kill_meets_completion();
 endtask
 
 // ---------------------------------------------------------------------------
+// Ops killed in their accept cycle
+// ---------------------------------------------------------------------------
+
+// Pages 16 to 23 of the region are used only by ops killed in their accept
+// cycle, so any TLB request, AR or AW to them comes from a removed op
+localparam int REMOVED_FIRST_PAGE = 16;
+localparam int REMOVED_PAGES = 8;
+
+bit removed_watch = 0;
+int removed_seq = -1;
+int removed_tag = -1;
+int removed_block = -1;
+bit removed_block_held = 0;
+bit removed_next_at_once = 0;
+longint unsigned removed_kill_at = 0;
+longint unsigned removed_next_at = 0;
+longint unsigned removed_tag_cpls[$];
+string removed_what = "";
+
+function automatic bit removed_page(longint unsigned vpn);
+  longint unsigned first = (REGION_VA >> 12) + REMOVED_FIRST_PAGE;
+  return vpn >= first && vpn < first + REMOVED_PAGES;
+endfunction
+
+function automatic bit removed_frame(longint unsigned ppn);
+  for (int p = 0; p < REMOVED_PAGES; p++)
+    if (region_ppn((REGION_VA >> 12) + REMOVED_FIRST_PAGE + p) == ppn) return 1;
+  return 0;
+endfunction
+
+function automatic longint unsigned removed_base(int round);
+  return region_addr(PAGE * (REMOVED_FIRST_PAGE + round % REMOVED_PAGES) +
+                     $urandom_range(PAGE - 600));
+endfunction
+
+// Sampled at the falling edge, so cycle is the edge that takes the ports
+always @(negedge clk) begin
+  automatic longint unsigned cycle = now + 1;
+  automatic int i;
+  if (rst_n && removed_watch) begin
+    // Requests for the pages of removed ops
+    if (m_tlb_valid && removed_page(m_tlb_vpn))
+      fail($sformatf("%s: TLB request for page %h of a removed op at cycle %0d (last kill at %0d)",
+                     removed_what, m_tlb_vpn << 12, cycle, removed_kill_at));
+    if (m_axi_arvalid && removed_frame(m_axi_araddr >> 12))
+      fail($sformatf("%s: AR of line %h of a removed op at cycle %0d (last kill at %0d)",
+                     removed_what, m_axi_araddr, cycle, removed_kill_at));
+    if (m_axi_awvalid && removed_frame(m_axi_awaddr >> 12))
+      fail($sformatf("%s: AW of line %h of a removed op at cycle %0d (last kill at %0d)",
+                     removed_what, m_axi_awaddr, cycle, removed_kill_at));
+
+    // The op to remove: its tag and destination block, then its accept
+    if (removed_seq >= 0 && removed_kill_at == 0) begin
+      i = rob_find_seq(removed_seq);
+      if (i >= 0 && !rob[i].accepted) begin
+        removed_tag   = rob[i].tag;
+        removed_block = rob[i].renamed ? rob[i].new_block : -1;
+        if (s_disp_valid && s_disp_ready && s_disp_tag == removed_tag) begin
+          if (!(s_kill_valid && s_kill_tag == removed_tag))
+            fail($sformatf("tb: %s: tag %0d accepted at cycle %0d without its kill", removed_what,
+                           removed_tag, cycle));
+          removed_kill_at = cycle;
+        end
+      end
+    end else if (removed_seq >= 0 && cycle > removed_kill_at) begin
+      // The freed destination block stays unallocated, so any write to it is the removed op's
+      if (removed_block >= 0 && !removed_block_held) begin
+        block_refs[removed_block]++;
+        removed_block_held = 1;
+      end
+      if (m_vrfw_valid && removed_block >= 0 && m_vrfw_reg / 8 == removed_block)
+        fail($sformatf("%s: VRF write to p%0d (be %h) of the removed tag %0d at cycle %0d, kill at %0d",
+                       removed_what, m_vrfw_reg, m_vrfw_be, removed_tag, cycle, removed_kill_at));
+
+      // The new op with the same tag, and its only completion
+      if (m_cpl_valid && m_cpl_tag == removed_tag) begin
+        if (removed_next_at == 0)
+          fail($sformatf("%s: completion of tag %0d at cycle %0d, after its kill at %0d and before a new op took the tag",
+                         removed_what, removed_tag, cycle, removed_kill_at));
+        if (removed_tag_cpls.size() != 0)
+          fail($sformatf("%s: second completion of tag %0d at cycle %0d (first at %0d, kill at %0d, new op accepted at %0d)",
+                         removed_what, removed_tag, cycle, removed_tag_cpls[0], removed_kill_at,
+                         removed_next_at));
+        removed_tag_cpls.push_back(cycle);
+      end
+      if (s_disp_valid && s_disp_ready && s_disp_tag == removed_tag && removed_next_at == 0)
+        removed_next_at = cycle;
+      if (removed_next_at_once && cycle == removed_kill_at + 1 && removed_next_at != cycle)
+        fail($sformatf("%s: new op with tag %0d not accepted in the cycle after the kill (cycle %0d: valid %0d ready %0d tag %0d)",
+                       removed_what, removed_tag, cycle, s_disp_valid, s_disp_ready, s_disp_tag));
+    end
+  end
+end
+
+// Dispatch removed, killed in its accept cycle, then next on the same tag
+task automatic removed_start(string what, op_t removed, op_t next, bit next_at_once);
+  @(negedge clk);
+  removed_what = what;
+  removed_tag = -1;
+  removed_block = -1;
+  removed_block_held = 0;
+  removed_kill_at = 0;
+  removed_next_at = 0;
+  removed_tag_cpls.delete();
+  removed_next_at_once = next_at_once;
+  removed_seq = seq_next + program_ops.size();
+  push(removed, KILL_AT_ACCEPT);
+  push(next);
+  removed_watch = 1;
+endtask
+
+task automatic removed_wait_accepts(int limit);
+  int waited = 0;
+  while (removed_kill_at == 0 || removed_next_at == 0) begin
+    @(negedge clk);
+    if (++waited > limit)
+      fail($sformatf("%s: kill cycle %0d, new op with tag %0d accepted at %0d, after %0d cycles",
+                     removed_what, removed_kill_at, removed_tag, removed_next_at, limit));
+  end
+  if (rob_find_seq(removed_seq) >= 0) fail("tb: removed op still in the core model");
+endtask
+
+// Every op committed and a quiet stretch; the tag completed once, for the new op
+task automatic removed_finish(op_t removed, int limit, int quiet);
+  int waited = 0;
+  while (rob.size() != 0 || program_ops.size() != 0) begin
+    @(negedge clk);
+    if (++waited > limit)
+      fail($sformatf("%s: %0d ops held %0d cycles after the kill at cycle %0d", removed_what,
+                     rob.size(), limit, removed_kill_at));
+  end
+  repeat (quiet) @(negedge clk);
+  if (removed_tag_cpls.size() != 1 || removed_tag_cpls[0] <= removed_next_at)
+    fail($sformatf("%s: %0d completions of tag %0d after the kill at cycle %0d (first at %0d), new op accepted at %0d",
+                   removed_what, removed_tag_cpls.size(), removed_tag, removed_kill_at,
+                   removed_tag_cpls.size() != 0 ? removed_tag_cpls[0] : 0, removed_next_at));
+
+  // Memory under a removed store keeps its first contents
+  if (removed.store)
+    for (int k = 0; k < 512; k++) begin
+      longint unsigned pa;
+      bit [511:0] line;
+      if (translate(removed.base + longint'(k), 1, pa) != TLB_OK) continue;
+      line = axi_rd_line(pa >> 6);
+      if (line[pa[5:0]*8+:8] != init_byte(pa))
+        fail($sformatf("%s: byte %h under the removed store changed", removed_what, pa));
+    end
+  if (removed_block_held) block_release(removed_block, $sformatf("hold after %s", removed_what));
+  removed_block_held = 0;
+  removed_seq = -1;
+endtask
+
+// Four uncommitted LMUL-8 stores need all 32 data slots, then a fence: the
+// slots and op-table entry of a removed store must be back
+task automatic removed_store_resources();
+  int waited = 0;
+  int done = 0;
+  commit_hold = 1;
+  for (int k = 0; k < 4; k++)
+    push(mk_op(1, UMOP_NORMAL, 64, 64, 64, 64, 0, 1, 0, 0,
+               region_addr(PAGE * (4 * k + $urandom_range(2)) + 64 * $urandom_range(40)), 8 * k));
+  while (done < 4) begin
+    @(negedge clk);
+    done = 0;
+    foreach (rob[j]) if (rob[j].completed) done++;
+    if (++waited > 3000)
+      fail($sformatf("%s: %0d of 4 stores that need all 32 data slots completed in %0d cycles",
+                     removed_what, done, waited));
+  end
+  commit_hold = 0;
+  removed_fence(3000);
+endtask
+
+task automatic removed_fence(int limit);
+  int waited = 0;
+  int target;
+  while (rob.size() != 0 || program_ops.size() != 0) begin
+    @(posedge clk);
+    if (++waited > limit)
+      fail($sformatf("%s: %0d ops still held after %0d cycles", removed_what, rob.size(), limit));
+  end
+  target = fence_done + 1;
+  fence_request++;
+  while (fence_done < target) begin
+    @(posedge clk);
+    if (++waited > limit)
+      fail($sformatf("%s: fence not accepted within %0d cycles", removed_what, limit));
+  end
+endtask
+
+// Eight uncommitted stores fill the op table, then count ops are offered
+// behind them
+task automatic removed_fill_table(int count, string what);
+  int waited = 0;
+  commit_hold = 1;
+  for (int k = 0; k < 8; k++)
+    push(mk_op(1, UMOP_NORMAL, 8, 8, 8, 64, 0, 1, 0, 0,
+               region_addr(PAGE * k + 64 * $urandom_range(50)), k % 2 ? 0 : 24 + k));
+  while (rob.size() != 8 || !rob[7].completed) begin
+    @(negedge clk);
+    if (++waited > 3000) fail($sformatf("%s: the eight stores did not complete", what));
+  end
+  for (int k = 0; k < count; k++)
+    push(mk_op(k % 3 == 2, UMOP_NORMAL, 8, 8, 8, 64, 0, 1, 0, 0,
+               region_addr(PAGE * (8 + k % 7) + 64 * $urandom_range(50)),
+               k % 3 == 2 ? 0 : (k % 3 == 0 ? 8 : 16)));
+endtask
+
+function automatic int removed_waiting();
+  int count = 0;
+  foreach (rob[j]) if (j >= 8 && rob[j].accepted) count++;
+  return count;
+endfunction
+
+// Ops the LSU takes in behind a full op table, found from s_disp_ready
+task automatic removed_capacity(output int capacity);
+  int idle = 0;
+  int waited = 0;
+  removed_what = "behind a full op table";
+  removed_fill_table(12, removed_what);
+  capacity = -1;
+  while (idle < 50) begin
+    @(negedge clk);
+    if (removed_waiting() != capacity) begin
+      capacity = removed_waiting();
+      idle = 0;
+    end else idle++;
+    if (++waited > 3000) fail("tb: the ops behind a full op table did not settle");
+  end
+  if (s_disp_ready || !s_disp_valid)
+    fail($sformatf("s_disp_ready %0d with %0d ops taken in behind a full op table and one offered",
+                   s_disp_ready, capacity));
+  if (capacity < 8)
+    fail($sformatf("%0d ops taken in behind a full op table, with 8 queue entries", capacity));
+  info($sformatf("%0d ops taken in behind a full op table", capacity));
+  commit_hold = 0;
+  removed_fence(5000);
+endtask
+
+// Illegal ops and ops that complete at once as done, on architectural block 3
+function automatic op_t removed_at_once_op(int n, bit store, longint unsigned base);
+  op_t op = mk_op(store, UMOP_NORMAL, 32, 32, 8, 16, 0, 1, 0, 0, base, 24);
+  case (n % 6)
+    0: op.vill = 1;
+    1: op.width = 3'd1;
+    2: op = mk_op(store, UMOP_NORMAL, 32, 32, 16, 16, 0, 1, 0, 0, base, 25);  // odd group, EMUL 2
+    3: op.vl = 0;
+    4: op.vstart = op.vl + $urandom_range(5);
+    default: begin
+      op.umop = UMOP_WHOLE;
+      op.width = 0;
+      op.vstart = 64 + $urandom_range(10);
+    end
+  endcase
+  return op;
+endfunction
+
+// Older ops held over the kill: loads on blocks 1 and 2 with slow reads, and a
+// store from block 0, all uncommitted until the kill
+task automatic removed_push_older(int count);
+  for (int k = 0; k < count; k++) begin
+    longint unsigned base = region_addr($urandom_range(16 * PAGE - 600));
+    case ($urandom_range(2))
+      0: push(mk_op(0, UMOP_NORMAL, 64, 64, 8, 8, 0, 1, 1, 1, base, 8));
+      1: push(mk_op(0, UMOP_NORMAL, 16, 16, 8, 32, 0, 1, 1, 1, base, 16));
+      default: push(mk_op(1, UMOP_NORMAL, 32, 32, 8, 16, 0, 1, 0, 0, base, $urandom_range(7)));
+    endcase
+  end
+endtask
+
+// kind 0: unit-stride loads and stores, alone or behind held ops
+// kind 1: illegal ops and ops that complete at once
+// kind 2: the op takes the last free entry of the dispatch queue
+task automatic test_kill_at_accept(int kind);
+  int rounds = (kind == 2) ? 8 : 24;
+  int capacity = 0;
+  map_region(REGION_VA, REGION_PAGES);
+  quick_models();
+  redispatch_percent = 0;
+  check_kill_latency = 1;
+  set_arch(0, random_vreg());
+  if (kind == 2) removed_capacity(capacity);
+  for (int round = 0; round < rounds; round++) begin
+    bit store = round % 2;
+    bit held = (kind != 2) && (round / 2) % 2;
+    longint unsigned base = removed_base(round);
+    longint unsigned next_base = region_addr($urandom_range(16 * PAGE - 600));
+    op_t removed, next;
+    string what, where = "";
+
+    // The removed op: vle8.v or vse8.v with vl = 64 first, then other shapes
+    if (kind == 1) removed = removed_at_once_op(round / 2, store, base);
+    else if (round < 8 || kind == 2) removed = mk_op(store, UMOP_NORMAL, 8, 8, 8, 64, 0, 1, 0, 0, base, 24);
+    else begin
+      removed = us_op(store, 8 << (round % 4), 8 << (round % 4), 8 << $urandom_range(3),
+                      $urandom_range(1), $urandom_range(1), $urandom_range(1), base);
+      removed.avd = 24 + removed.avd % 8;
+      if (round % 3 == 0) removed.base = removed.base & ~64'h3F;
+    end
+
+    // The new op on the same tag
+    case ((round / 2) % 4)
+      0, 1: next = mk_op(store, UMOP_NORMAL, 8, 8, 8, 64, 0, 1, 0, 0, next_base, 24 + $urandom_range(7));
+      2: next = mk_op(!store, UMOP_NORMAL, 32, 32, 16, 32, 0, 1, 1, 1, next_base, 24);
+      default: next = (kind == 1) ? removed_at_once_op(round + 3, !store, next_base) :
+          mk_op(store, UMOP_NORMAL, 64, 64, 8, 8, 0, 1, 0, 0, next_base, 24 + $urandom_range(7));
+    endcase
+    if (held) where = " behind held ops";
+    if (kind == 2) where = " into the last queue entry";
+    what = $sformatf("round %0d: %s killed in its accept cycle%s", round, op_str(removed), where);
+    removed_fence(3000);
+
+    if (kind == 2) begin
+      int waited = 0;
+      int offered = 0;
+
+      // All but one of the places behind a full op table taken
+      removed_fill_table(capacity - 1, what);
+      while (removed_waiting() != capacity - 1) begin
+        @(negedge clk);
+        if (++waited > 3000)
+          fail($sformatf("%s: %0d of %0d ops taken in behind a full op table", what,
+                         removed_waiting(), capacity - 1));
+      end
+      repeat (10) @(negedge clk);
+      foreach (rob[j])
+        if (j >= 8 && rob[j].completed)
+          fail($sformatf("tb: %s: waiting tag %0d completed while the op table was full", what,
+                         rob[j].tag));
+      if (!s_disp_ready)
+        fail($sformatf("%s: s_disp_ready low with %0d ops waiting, one fewer than found before",
+                       what, capacity - 1));
+
+      // The new op takes the last place, so the op offered behind it must wait
+      removed_start(what, removed, next, 0);
+      push(mk_op(1, UMOP_NORMAL, 8, 8, 8, 64, 0, 1, 0, 0,
+                 region_addr($urandom_range(16 * PAGE - 600)), $urandom_range(7)));
+      while (removed_kill_at == 0 || removed_next_at == 0) begin
+        @(negedge clk);
+        if (++waited > 3100)
+          fail($sformatf("%s: kill cycle %0d, new op with tag %0d accepted at %0d", what,
+                         removed_kill_at, removed_tag, removed_next_at));
+      end
+      repeat (30) begin
+        if (s_disp_valid && s_disp_ready && s_disp_tag != removed_tag)
+          fail($sformatf("%s: op accepted at cycle %0d with %0d ops waiting", what, now + 1,
+                         capacity));
+        if (s_disp_valid && s_disp_tag != removed_tag) offered++;
+        @(negedge clk);
+      end
+      if (offered == 0) fail($sformatf("tb: %s: no op offered behind the new op", what));
+      commit_hold = 0;
+    end else begin
+      if (held) begin
+        int waited = 0;
+        u_axi.rd_min_latency = 80;
+        u_axi.rd_max_latency = 160;
+        commit_hold = 1;
+        removed_push_older(1 + $urandom_range(2));
+
+        // Right behind the older ops, or once they are accepted, or later still
+        if ((round / 4) % 3 != 2)
+          while (program_ops.size() != 0 || !rob[rob.size()-1].accepted) begin
+            @(negedge clk);
+            if (++waited > 3000) fail($sformatf("%s: the older ops were not accepted", what));
+          end
+        if ((round / 4) % 3 == 1) repeat ($urandom_range(1, 40)) @(negedge clk);
+      end
+      removed_start(what, removed, next, 1);
+      removed_wait_accepts(3000);
+      if (held) begin
+        foreach (rob[j])
+          if (rob[j].seq < removed_seq && !rob[j].accepted)
+            fail($sformatf("tb: %s: an older op was not held at the kill", what));
+        commit_hold = 0;
+      end
+    end
+    removed_finish(removed, 5000, 200);
+    quick_models();
+    if (store) removed_store_resources();
+    else removed_fence(3000);
+  end
+  removed_watch = 0;
+  info($sformatf("%0d ops killed in their accept cycle", kills_at_accept));
+  if (kills_at_accept != rounds) fail($sformatf("tb: %0d kills in the accept cycle, expected %0d",
+                                                kills_at_accept, rounds));
+endtask
+
+// ---------------------------------------------------------------------------
 // Strided, indexed and segment ops
 // ---------------------------------------------------------------------------
 
@@ -3445,6 +3834,9 @@ task automatic run_test(string name);
     "late_fault_after_timeout": which = 26;
     "timeout_then_late_fault": which = 76;
     "kill_meets_completion": which = 27;
+    "kill_at_accept": {which, arg0} = {32'd77, 32'd0};
+    "kill_at_accept_illegal_noop": {which, arg0} = {32'd77, 32'd1};
+    "kill_at_accept_last_entry": {which, arg0} = {32'd77, 32'd2};
     "load_remap_after_check": {which, arg0} = {32'd28, 32'd0};
     "load_fault_at_check_then_mapped": {which, arg0} = {32'd28, 32'd1};
     "pm_g1_ordered_timeout_next_ar": which = 60;
@@ -3614,6 +4006,7 @@ bit test_body_done = 0;
 `OJV_TEST(26, test_late_fault_after_timeout())
 `OJV_TEST(76, test_timeout_then_late_fault())
 `OJV_TEST(27, test_kill_meets_completion())
+`OJV_TEST(77, test_kill_at_accept(test_a0))
 `OJV_TEST(28, test_checked_load(test_a0))
 `OJV_TEST(60, test_pm_g1_ordered_timeout_next_ar())
 `OJV_TEST(61, test_pm_g2_ordered_kill_reuse())
