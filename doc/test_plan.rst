@@ -58,6 +58,8 @@ Tests
      - a committed store's tag reused by a younger load that is then killed; the store must still perform
    * - ``kill_meets_completion``
      - 200 rounds of a short load and a younger load killed at an offset swept across the older load's completion; the older load completes exactly once
+   * - ``kill_at_accept``, ``kill_at_accept_illegal_noop``, ``kill_at_accept_last_entry``
+     - an op is killed in the cycle it is accepted, by a kill that names its own tag, and a new op takes the tag in the next cycle. The removed ops are ``vle8.v`` and ``vse8.v`` with vl = 64, other unit-stride loads and stores, illegal ops and ops with vstart >= evl. In the first two tests half the rounds have one to three older ops held over the kill, which must complete and commit. In ``kill_at_accept_last_entry`` eight uncommitted stores fill the op table, and the test first counts from ``s_disp_ready`` how many ops the block takes in behind them. Each round then offers one op fewer, so the removed op takes the last free place. The new op must be accepted within 6 cycles of the kill and takes that place again, so the op offered behind it must wait. Removed ops use pages that no other op touches, and any TLB request, AR or AW to those pages fails the test, as do a VRF write to the freed group of a removed load and any completion of the tag other than the new op's one. After a removed store, four uncommitted LMUL-8 stores must get all 32 data slots, and every round ends with a fence.
    * - ``store_remap_before_perform``
      - a completed store's pages are remapped without a fence before its commit; the store writes the frames found by its check and the TLB is not asked again
    * - ``store_trap_partial_load``, ``store_trap_partial_load_alias``
@@ -79,7 +81,7 @@ Tests
    * - ``elog_write_id``
      - as ``elog_fill``, and every entry must also carry its AXI write ID with ``ELOG_CAUSE`` [16] set
    * - ``random``, ``random_faults``, ``random_kills``, ``random_quick``
-     - random mixes of every kind with backpressure, random TLB latency and misses, faults, read errors and kills, ten seeds each. Strided and indexed ops come from the share of odd encodings, with random strides and index registers, so most of them fault.
+     - random mixes of every kind with backpressure, random TLB latency and misses, faults, read errors and kills, ten seeds each. Strided and indexed ops come from the share of odd encodings, with random strides and index registers, so most of them fault. In every test with random kills (``random_kills``, ``random_quick``, ``random_gather``, ``random_scatter``, ``random_ecc`` and ``apb_during_traffic``), one in eight to one in five of them names the op being offered, so that it is removed if it is accepted in the kill cycle. While that op waits for ``s_disp_ready`` the kill names a tag that is not held and has no effect.
    * - ``reset_traffic``, ``reset_outputs``
      - reset in mid-traffic, then every port used in the first cycle after reset; outputs held low in reset
    * - ``perf_vle64_aligned``, ``perf_vle64_misaligned``, ``perf_vse64_aligned``, ``perf_vse64_misaligned``
