@@ -112,25 +112,25 @@ The table below gives the result of every row with all eight units listed, from 
      - Caught by
    * - M01
      - disp
-     - ``ojv_disp.v:450``
+     - ``ojv_disp.v:466``
      - control
      - ``top:us_load 1``
      - killed
-     - assertion at ``ojv_disp_chk.sv:89``
+     - assertion at ``ojv_disp_chk.sv:91``
    * - M02
      - disp
-     - ``ojv_disp.v:449``
+     - ``ojv_disp.v:465``
      - control
      - ``top:us_load 1``
      - killed
-     - assertion at ``ojv_disp_chk.sv:308``
+     - assertion at ``ojv_disp_chk.sv:336``
    * - M03
      - disp
-     - ``ojv_disp.v:310``
+     - ``ojv_disp.v:326``
      - data
      - ``top:whole_reg 1``
      - killed
-     - assertion at ``ojv_disp_chk.sv:164``
+     - assertion at ``ojv_disp_chk.sv:170``
    * - M05
      - ord
      - ``ojv_ord_cpl.v:229``
@@ -447,7 +447,7 @@ Survivors
 
 ``M28`` and ``M29`` left the table when the register map was completed, because their lines are gone. A pop of the empty log no longer touches the overflow flag (the flag is now a copy of ``IRQ_STATUS`` [1]), and the status bits are set through a per-cycle set vector instead of ``irq_status_next``. Both were killed in the earlier runs. ``M30`` moved to line 164. Run again alone after the move, it is killed by the read-data stability assertion at ``ojv_regs_chk.sv:95``.
 
-Taking the kill lookup off the completion output shortened ``rtl/ojv_disp.v`` and moved ``M01``, ``M02`` and ``M03`` to lines 450, 449 and 310. Their text is unchanged, so only the line numbers were updated, and they were run again in the ``make mutants`` step given under Results.
+The kill lookup of the op being accepted lengthened ``rtl/ojv_disp.v`` and moved ``M01``, ``M02`` and ``M03`` to lines 466, 465 and 326. Their text is unchanged, so only the line numbers were updated. Run again alone (``MUTANT_ROWS`` set to the three rows), each was killed, ``M02`` now first by the reference decode check at ``ojv_disp_chk.sv:336``.
 
 Run time
 --------

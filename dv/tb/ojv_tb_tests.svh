@@ -848,7 +848,10 @@ task automatic test_random(int ops, bit faults, bit kill_mode, bit stress);
     end
     u_axi.hold_percent = 2;
   end
-  if (kill_mode) kill_per_mille = 15;
+  if (kill_mode) begin
+    kill_per_mille = 15;
+    kill_presented_draws = 1;
+  end
   for (int n = 0; n < ops; n++) begin
     op_t op = random_op(REGION_VA, (REGION_PAGES + 2) * PAGE, 4);
     push(op);

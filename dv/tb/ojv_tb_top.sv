@@ -240,6 +240,7 @@ module ojv_tb_top;
   int disp_gap_percent = 0;
   int commit_max_delay = 0;
   int kill_per_mille = 0;
+  bit kill_presented_draws = 0;
   int redispatch_percent = 50;
   bit check_kill_latency = 0;
   bit trace_ops = 0;
@@ -982,11 +983,12 @@ module ojv_tb_top;
       int draw = $urandom_range(999);
       if (draw < kill_per_mille) begin
         int candidates[$];
-        // The lowest eighth of the kill draws, rounded up, names the op
-        // presented next instead, so that it is killed in the cycle it is
-        // accepted. A held op is still drawn, which keeps the random sequence
-        // of the runs as it was up to the first such kill.
-        kill_presented = draw < (kill_per_mille + 7) / 8;
+        // Where a test allows it, the lowest eighth of the kill draws,
+        // rounded up, names the op presented next instead, so that it is
+        // killed in the cycle it is accepted. A held op is still drawn, which
+        // keeps the random sequence of the runs as it was up to the first such
+        // kill, and tests that do not allow it replay their seeds unchanged.
+        kill_presented = kill_presented_draws && draw < (kill_per_mille + 7) / 8;
         foreach (rob[i]) if (rob[i].accepted && !(commit_now && i == 0)) candidates.push_back(i);
         if (candidates.size() != 0) kill_idx = candidates[$urandom_range(candidates.size()-1)];
       end
