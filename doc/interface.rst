@@ -120,7 +120,7 @@ A micro-op is accepted in a cycle with ``s_disp_valid`` and ``s_disp_ready`` bot
      - 7
      - physical group that held the previous value of the load destination (see Contracts)
 
-``s_disp_ready`` depends only on the queue's fill level and reset, never on ``s_disp_valid``.
+``s_disp_ready`` depends only on the queue's fill level and reset, never on ``s_disp_valid``. The decode stage holds one op besides the ``QUEUE_DEPTH`` queue entries, so while the op table takes no op the LSU accepts ``QUEUE_DEPTH`` + 1 ops before ``s_disp_ready`` falls.
 
 Decode and element counts
 ~~~~~~~~~~~~~~~~~~~~~~~~~
