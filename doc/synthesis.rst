@@ -375,7 +375,7 @@ The cell models were tried in Icarus Verilog 13 on a small netlist of a ``DFFHQN
 Results
 ~~~~~~~
 
-``make netlist-reset`` was run on the netlist of the eighth ``make synth`` run (commit 4f2c47e, 513,439 cells) under ``nice`` on a machine with a load average of about 20. ``make netlist-test`` was run on the netlist of the ninth ``make synth`` run, on the same RTL and with the same cell count, area and slacks, beside layout runs. A first try passed its plain run, and its ``+corrupt`` run was stopped by the out-of-memory killer, so the figures are of the second try. The progress lines of the netlist run show the same counts of completions, ARs and AWs at every 100 cycles as the RTL run.
+``make netlist`` was run on the netlist of the tenth ``make synth`` run (RTL of commit 2f6b37f, 514,946 cells), beside simulation jobs on the 8-core machine. Its figures come from a second run under ``/usr/bin/time``, which gave the same results as the first. The earlier netlists of the eighth and ninth runs (RTL of 4f2c47e) passed both steps as well. The progress lines of the netlist run show the same counts of completions, ARs and AWs at every 100 cycles as the RTL run.
 
 .. list-table::
    :header-rows: 1
@@ -386,16 +386,12 @@ Results
      - Peak memory
    * - ``make netlist-reset``
      - passed, 16 control outputs known in each of the 64 cycles after reset
-     - 10 min (Icarus build 292 s, run 313 s)
-     - 5.1 GB
-   * - ``make netlist-reset`` on the ninth run's netlist
-     - passed, 16 control outputs known in each of the 64 cycles after reset
-     - 1 min 40 s (Icarus build 54 s, run 46 s)
-     - 5.1 GB
+     - 73 s (Icarus build 36 s, run 37 s)
+     - 5.1 GB for both steps
    * - ``make netlist-test``
      - passed: 16 ops in 408 cycles, 21 AR, 11 AW; the ``+corrupt`` run failed at cycle 28 on the flipped byte, as it must
-     - 10 min (Icarus build 259 s, run 270 s, ``+corrupt`` run 71 s)
-     - 5.1 GB
+     - 131 s (Icarus build 36 s, run 66 s, ``+corrupt`` run 29 s)
+     - 5.1 GB for both steps
 
 A copy of the reset testbench that also printed data outputs showed that the netlist really starts at X. Before the first clock edge ``s_apb_pslverr`` and ``m_cpl_tag`` were X, and after reset ``m_axi_wdata`` and ``m_vrfw_data``, which have no reset, were still X while every control output was known.
 

@@ -79,7 +79,7 @@ Outside CI:
 
 `make model` passed on the four models of this tree, each with no error found: `messages` (3,901,252 states) in 161 s, `pipeline` (884,300) in 374 s, `gather` (4,031,007) in 525 s and `writes` (707,848) in 65 s, 20 minutes with the builds, beside the layout runs at a load average near 20. With the earlier fixed limit of 300 s per model, `pipeline` and `gather` could not finish on such a machine.
 
-`make netlist-test` passed on the full netlist of the `make synth` run below (513,439 cells): the 16 ops completed in 408 cycles after reset with the same AXI traffic as on the RTL, and the `+corrupt` run failed at cycle 28, as it must. The Icarus build took 259 s, the run 270 s and the `+corrupt` run 71 s, 10 minutes in all at a peak of 5.1 GB, beside layout runs. `make netlist-reset` passed on the same netlist, with every one of the 16 control outputs known in each of the 64 cycles after reset, in 1 min 40 s (Icarus build 54 s, run 46 s) at a peak of 5.1 GB.
+`make netlist` passed on the full netlist of the `make synth` run below (514,946 cells). In `make netlist-test` the 16 ops completed in 408 cycles after reset with the same AXI traffic as on the RTL, and the `+corrupt` run failed at cycle 28, as it must. In `make netlist-reset` every one of the 16 control outputs was known in each of the 64 cycles after reset. Both took 3 min 24 s together at a peak of 5.1 GB (Icarus builds 36 s each, runs 37 s and 66 s, `+corrupt` run 29 s), beside simulation jobs.
 
 `make eqy-splits` proved every one of its nine runs equivalent, 9,091 partitions in all, in 42 minutes with two jobs per run on the shared machine (doc/formal.rst): the splits of `ojv_wb`, `ojv_ord`, `ojv_xlat`, `ojv_st_cap` and `ojv_agu_contig`, the piece fields of `ojv_agu_elem_pipe`, the tick counters of both trackers moved into `ojv_wdog_tick`, and the move into `ojv_xlat_pend`.
 
