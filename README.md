@@ -77,7 +77,7 @@ Outside CI:
 
 `make soak` ran on the RTL of this release with `SOAK_SEED=5000` (seeds 5000 to 5099, 1,300 runs, three at a time beside the layout runs, about two hours): 1,299 passed. `random_faults` seed 5092 stopped on the testbench's cycle watchdog, 20,000 cycles without a completion, while an ordered `vloxei8` with 512 elements was still reading one element at a time at about 75 cycles per read. It was making progress, so the watchdog now adds one worst-case round trip per element of every held ordered indexed op, and the seed, which passes since, is in `dv/tests/list.txt`. The change only raises the limit that those 1,299 runs stayed under, with the same stimulus. The soak ran before the generation checks of the st checker and the store-item generation checker were merged (Formal proofs, Store properties), so these have seen the 207 top-level runs of `make test` but not the soak seeds, and no soak has run since.
 
-`make model` passed on the four models of this tree, each with no error found: `messages` (3,901,252 states) in 71 s, `pipeline` (959,720) in 162 s, `gather` (4,031,007) in 138 s and `writes` (707,848) in 13 s, 6 min 48 s with the builds, beside simulation jobs. The pipeline model lets the core kill the op dispatched in the kill cycle (Protocol model). On a machine at a load average near 20 the earlier runs took up to 525 s for one model, so the limit per model is 1200 s.
+`make model` passed on the four models of this tree, each with no error found: `messages` (3,901,252 states) in 71 s, `pipeline` (959,720) in 162 s, `gather` (4,031,007) in 138 s and `writes` (707,848) in 13 s, 6 min 48 s with the builds, beside simulation jobs. The pipeline model lets the core kill the op dispatched in the kill cycle (Protocol models). On a machine at a load average near 20 the earlier runs took up to 525 s for one model, so the limit per model is 1200 s.
 
 `make netlist` passed on the full netlist of the `make synth` run below (514,946 cells). In `make netlist-test` the 16 ops completed in 408 cycles after reset with the same AXI traffic as on the RTL, and the `+corrupt` run failed at cycle 28, as it must. In `make netlist-reset` every one of the 16 control outputs was known in each of the 64 cycles after reset. Both took 3 min 24 s together at a peak of 5.1 GB (Icarus builds 36 s each, runs 37 s and 66 s, `+corrupt` run 29 s), beside simulation jobs.
 
