@@ -355,7 +355,7 @@ The link from a pass to its items, that the AGU and ``xlat`` pass on only the it
      - How the stamp moves
    * - Contiguous engine
      - passes in setup stages 1 to 6 and in the walker, items in the walker's line item register
-     - by pass ID. The engine gives each pass a 3-bit ID at the take and carries it to the walker. The checker keeps the stamp of each ID, and the shadow of the line item register loads the stamp of the walker op's ID whenever the walker sends a line or end item. At most four passes wait in setup (``a_setup_slots``) and one walks, so no ID is given again while its pass is in the engine.
+     - by pass ID and order. The engine gives each pass a 3-bit ID at the take and carries it to the walker. The checker queues the stamps in take order with their IDs, and the shadow of the line item register loads the stamp of the oldest queued pass with the walker op's ID whenever the walker sends a line or end item. A pass leaves the queue on the walker's last item or a kill. The ID can come round again while the walker still holds its pass: at most four passes wait in setup (``a_setup_slots``), but the passes taken behind a stalled walker can be killed, and eight takes later the next one gets its ID (``random_quick`` seed 7279, where loads behind a store pass were killed and taken again).
    * - Element engine
      - passes in the setup entries, the walker and the address pipe, up to the piece stream
      - by pass order. Passes leave the engine in the order they were taken, so a beat belongs to the oldest pass that no kill has removed, and the beat with ``ps_last`` closes that pass.
@@ -369,7 +369,7 @@ The link from a pass to its items, that the AGU and ``xlat`` pass on only the it
      - items in the assembly and the line queue, up to AW
      - the in-order queues of ``ojv_st_chk``
 
-Kills, faults and pass ends need no rule of their own. An item that a stage drops leaves its stamp in the shadow, as it leaves its payload in the register, and nothing reads it again. Three assertions check that the shadows keep up with the design: ``a_walk_in_pass`` that the walker op is the pass taken under its ID, ``a_ps_in_pass`` that every beat the coalescer takes belongs to the oldest pass of the element engine, and ``a_lq_stamped`` that every item on the line stream carries the stamp of a pass of its own entry, tag and kind (a perform pass for a store item without ``lq_check``). Two tie the item to its store where ``st`` takes it: ``a_sl_stamped`` requires that it was made for a perform pass of its own entry, and ``a_sl_gen_current`` that this pass's generation is the entry's current one. From the take on, ``ojv_st_chk`` stamps the item again with the entry's current generation, which ``a_sl_gen_current`` has just shown to be the item's own, and ``a_aw_store_live`` compares that stamp at AW.
+Kills, faults and pass ends need no rule of their own. An item that a stage drops leaves its stamp in the shadow, as it leaves its payload in the register, and nothing reads it again. Three assertions check that the shadows keep up with the design: ``a_walk_in_pass`` that the walker op is the oldest pass alive under its ID, ``a_ps_in_pass`` that every beat the coalescer takes belongs to the oldest pass of the element engine, and ``a_lq_stamped`` that every item on the line stream carries the stamp of a pass of its own entry, tag and kind (a perform pass for a store item without ``lq_check``). Two tie the item to its store where ``st`` takes it: ``a_sl_stamped`` requires that it was made for a perform pass of its own entry, and ``a_sl_gen_current`` that this pass's generation is the entry's current one. From the take on, ``ojv_st_chk`` stamps the item again with the entry's current generation, which ``a_sl_gen_current`` has just shown to be the item's own, and ``a_aw_store_live`` compares that stamp at AW.
 
 Two parts are followed by pass only, not item by item. In the element engine the pass IDs of the setup entries and the walker are not used, because an ID is free again once the walker has moved on while beats of its pass can still be in the address pipe, so the ID of a beat does not always name its pass. In both engines the checker follows which pass is where, not the state that the engine keeps for the pass, up to the register where items are made. An item that the walker or the address pipe builds for a later pass of the same entry from state left over from an earlier pass gets the later pass's stamp and passes. It shows as a wrong address or byte mask, which only the reference model sees.
 

@@ -25,6 +25,7 @@ module ojv_sl_gen_chk #(
 
     // Contiguous walker: its op and its line item register
     input wire                       walk_emit,
+    input wire                       walk_fin,
     input wire [                2:0] walk_id,
     input wire [$clog2(NUM_OPS)-1:0] walk_ent,
     input wire [     `OJV_TAG_W-1:0] walk_tag,
@@ -78,6 +79,11 @@ module ojv_sl_gen_chk #(
     logic [GEN_W-1:0]      gen;
   } stamp_t;
 
+  typedef struct packed {
+    logic [2:0] id;
+    stamp_t     stamp;
+  } contig_t;
+
   function automatic bit killed(stamp_t s);
     return kill_valid && (s.store ? kill_ent[s.ent] : kill_mask[s.tag]);
   endfunction
@@ -90,9 +96,12 @@ module ojv_sl_gen_chk #(
   // Each entry's generation counts its allocations, as in ojv_st_chk
   logic   [GEN_W-1:0] gen_reg      [NUM_OPS];
 
-  // Passes of the element engine in take order, and contiguous passes by ID
+  // Passes of the element engine and of the contiguous engine in take order.
+  // The pass ID has three bits and can come round again while the walker
+  // still holds its pass, when the passes taken behind it are killed, so a
+  // contiguous pass leaves the queue only on the walker's last item or a kill.
   stamp_t             elem_q       [      $];
-  stamp_t             contig_pass  [      8];
+  contig_t            contig_q     [      $];
 
   // Shadows of the registers that hold items
   stamp_t             walk_out_reg;
@@ -104,6 +113,8 @@ module ojv_sl_gen_chk #(
   stamp_t             xlat_slot_reg[      8];
 
   stamp_t             take_stamp;
+  stamp_t             walk_stamp;
+  int                 walk_pass;
   stamp_t             ps_stamp;
   stamp_t             lq_stamp;
   stamp_t             sl_stamp;
@@ -126,6 +137,12 @@ module ojv_sl_gen_chk #(
     elem_head = -1;
     for (int j = elem_q.size() - 1; j >= 0; j--) if (!killed(elem_q[j])) elem_head = j;
     ps_stamp = elem_head >= 0 ? elem_q[elem_head] : '0;
+
+    // The walker's op is the oldest pass alive under its ID
+    walk_pass = -1;
+    for (int j = contig_q.size() - 1; j >= 0; j--)
+      if (!killed(contig_q[j].stamp) && contig_q[j].id == walk_id) walk_pass = j;
+    walk_stamp = walk_pass >= 0 ? contig_q[walk_pass].stamp : '0;
     ps_store = ps_kind == `OJV_ITEM_STORE;
     ps_fire = ps_valid && ps_ready && !(kill_valid && (ps_store ? kill_ent[ps_ent] : kill_mask[ps_tag]));
 
@@ -138,6 +155,7 @@ module ojv_sl_gen_chk #(
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       elem_q.delete();
+      contig_q.delete();
       for (int e = 0; e < NUM_OPS; e++) gen_reg[e] <= '0;
     end else begin
       if (st_alloc_valid) gen_reg[st_alloc_ent] <= gen_reg[st_alloc_ent] + 1'b1;
@@ -147,11 +165,16 @@ module ojv_sl_gen_chk #(
         if (killed(elem_q[j]) || (ps_fire && ps_last && j == elem_head)) elem_q.delete(j);
       end
       if (e_pass_take) elem_q.push_back(take_stamp);
-      if (c_nxt_take) contig_pass[c_take_id] <= take_stamp;
+
+      // Contiguous passes: a kill removes its passes, the walker's last item closes its own
+      for (int j = contig_q.size() - 1; j >= 0; j--) begin
+        if (killed(contig_q[j].stamp) || (walk_fin && j == walk_pass)) contig_q.delete(j);
+      end
+      if (c_nxt_take) contig_q.push_back('{id: c_take_id, stamp: take_stamp});
     end
 
     // The shadows load exactly when the registers they follow load
-    if (walk_emit) walk_out_reg <= contig_pass[walk_id];
+    if (walk_emit) walk_out_reg <= walk_stamp;
     if (coal_beat_load) beat_reg <= coal_beat_from_skid ? skid_reg : ps_stamp;
     if (coal_skid_load) skid_reg <= ps_stamp;
     if (coal_open) slot_reg[coal_tail] <= beat_reg;
@@ -160,12 +183,12 @@ module ojv_sl_gen_chk #(
     if (xlat_push) xlat_slot_reg[xlat_tail] <= xlat_in_reg;
   end
 
-  // The stamps follow the items: the walker's op is the pass taken under its
-  // ID, a beat belongs to the oldest pass of the element engine, and an item
+  // The stamps follow the items: the walker's op is the oldest pass alive
+  // under its ID, a beat belongs to the oldest pass of the element engine, and an item
   // on the line stream carries the stamp of a pass of its own entry and kind
   a_walk_in_pass :
-  assert property (@(posedge clk) disable iff (!rst_n) walk_emit |-> same_pass(
-      contig_pass[walk_id], walk_ent, walk_tag, walk_store
+  assert property (@(posedge clk) disable iff (!rst_n) walk_emit |-> walk_pass >= 0 && same_pass(
+      walk_stamp, walk_ent, walk_tag, walk_store
   ))
   else
     $error(
@@ -221,6 +244,7 @@ bind ojv_lsu ojv_sl_gen_chk #(
     .c_take_id          (u_agu.u_contig.id_reg),
     .e_pass_take        (u_agu.e_pass_take),
     .walk_emit          (u_agu.u_contig.u_walk.emit_line | u_agu.u_contig.u_walk.emit_end),
+    .walk_fin           (u_agu.u_contig.u_walk.walk_fin),
     .walk_id            (u_agu.u_contig.u_walk.walk_id_reg),
     .walk_ent           (u_agu.u_contig.u_walk.walk_ent_reg),
     .walk_tag           (u_agu.u_contig.u_walk.walk_tag_reg),
