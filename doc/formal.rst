@@ -410,7 +410,7 @@ We planted a second fault to see ``a_sl_gen_current`` fire. It is also a deliber
      - (none)
      - ``if (replay) begin out_valid_next = 1'b1; out_last_next = 1'b0; end``
 
-The walker sends nothing in the replay cycle, so the shadow of its line item register keeps the old item's stamp. We ran the whole top-level list (197 runs) on this copy with the checkers' errors counted instead of stopping the run (``+verilator+error+limit+100000``). The replay happened in 19 runs, and ``a_sl_gen_current`` fired in each of them three cycles after the replay, when ``st`` took the old item. In ``random`` seed 4, for example, it fired at 102,325 ns (cycle 10,233) on an item of entry 0 stamped with generation 27 while the entry was at generation 28. It fired first in 15 runs. In the other 4 the old item was an end item, and with its last flag cleared ``a_end_shape`` of ``ojv_agu_chk`` fired one cycle after the replay. In 14 of the 15, ``a_slot_read_owned`` of ``ojv_st_chk`` fired two cycles after ``a_sl_gen_current``, on a slot read of the assembly. In ``random_ecc`` seed 1 no other assertion fired in the whole run. There ``a_sl_gen_current`` fired at 228,405 ns (cycle 22,841) on an item of entry 0 at generation 83 with the entry at 84, and the run ended when the reference model, which checks every AXI write as it comes, saw a strobe on a byte that no committed store still had to write. The 178 runs without a replay passed.
+The walker sends nothing in the replay cycle, so the shadow of its line item register keeps the old item's stamp. We ran the whole top-level list (197 runs) on this copy with the checkers' errors counted instead of stopping the run (``+verilator+error+limit+100000``). The replay happened in 19 runs, and ``a_sl_gen_current`` fired in each of them three cycles after the replay, when ``st`` took the old item. In ``random`` seed 4, for example, it fired at 102,325 ns (cycle 10,233) on an item of entry 0 stamped with generation 27 while the entry was at generation 28. It fired first in 15 runs. In the other 4 the old item was an end item, and with its last flag cleared ``a_end_shape`` of ``ojv_agu_chk`` fired one cycle after the replay. In 14 of the 15, ``a_slot_read_owned`` of ``ojv_st_chk`` fired two cycles after ``a_sl_gen_current``, on a slot read of the assembly. In ``random_ecc`` seed 1 no other assertion fired in the whole run. There ``a_sl_gen_current`` fired at 228,405 ns (cycle 22,841) on an item of entry 0 at generation 83 with the entry at 84, and the run ended when the reference model, which checks every AXI write as it comes, saw a strobe on a byte that no committed store still had to write. The 178 runs without a replay passed. These runs were made with the checker as it was before it queued the contiguous passes in take order, and were not repeated with the queue.
 
 The conditions on tag and element are in the bug so that it gets past the older checks. Two plainer forms were run first, on a list of 46 top-level runs chosen for their stores. A replay without them, in 11 runs, broke the element order of the new pass, and ``a_elem_order`` of ``ojv_agu_chk`` fired first every time. A register that kept the old item in place of the only line of a one-line store pass, in 4 runs, was caught by ``a_lq_stamped`` one cycle after the replay, because the old item's tag differed from the stamp of the walker's new pass. With the checkers as they were before ``ojv_sl_gen_chk``, three of those four runs showed no assertion and failed on the same check of the reference model, and ``random_quick`` seed 1 failed ``a_slot_read_owned``. Had the two tags been equal, that form would have passed ``ojv_sl_gen_chk`` too, because the shadows follow when a register loads and not what it holds.
 

@@ -81,7 +81,7 @@ Tests
    * - ``elog_write_id``
      - as ``elog_fill``, and every entry must also carry its AXI write ID with ``ELOG_CAUSE`` [16] set
    * - ``random``, ``random_faults``, ``random_kills``, ``random_quick``
-     - random mixes of every kind with backpressure, random TLB latency and misses, faults, read errors and kills, ten seeds each. Strided and indexed ops come from the share of odd encodings, with random strides and index registers, so most of them fault. In ``random_kills`` and ``random_quick``, two kills in fifteen name the op being offered, so that it is removed if it is accepted in the kill cycle. The other tests with random kills (``random_gather``, ``random_scatter``, ``random_ecc``, ``apb_during_traffic`` and the reset tests) kill held ops only, so their seeds replay the stimulus that found earlier faults. While that op waits for ``s_disp_ready`` the kill names a tag that is not held and has no effect.
+     - random mixes of every kind with backpressure, random TLB latency and misses, faults, read errors and kills, ten seeds each. Strided and indexed ops come from the share of odd encodings, with random strides and index registers, so most of them fault. In ``random_kills`` and ``random_quick``, two kills in fifteen name the op being offered, so that it is removed if it is accepted in the kill cycle. The other tests with random kills (``random_gather``, ``random_scatter``, ``random_ecc``, ``apb_during_traffic`` and the reset tests) kill held ops only, so their seeds replay the stimulus that found earlier faults. ``random_quick`` also runs seed 7279, a soak seed on which the store-item generation checker lost track of a contiguous pass whose 3-bit ID came round again while the walker still held it (Formal proofs, Store properties). While that op waits for ``s_disp_ready`` the kill names a tag that is not held and has no effect.
    * - ``reset_traffic``, ``reset_outputs``
      - reset in mid-traffic, then every port used in the first cycle after reset; outputs held low in reset
    * - ``perf_vle64_aligned``, ``perf_vle64_misaligned``, ``perf_vse64_aligned``, ``perf_vse64_misaligned``
