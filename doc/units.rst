@@ -8,7 +8,7 @@ Handshakes named ``*_valid`` / ``*_ready`` transfer in a cycle where both are hi
 Kill broadcast
 --------------
 
-``disp`` turns ``s_kill_valid``/``s_kill_tag`` in cycle N into ``kill_valid`` and ``kill_mask`` (one bit per tag) in cycle N+1, registered. ``kill_mask`` holds every held, uncommitted tag accepted at or after the killed one, plus a tag accepted in cycle N itself. ``disp`` also gives the arbiter that set in cycle N itself, unregistered, as ``kill_now``. In cycle N+1 ``ord`` drives ``kill_ent``, combinationally, with one bit per op-table entry that is killed: the entry is valid, not committed, and its tag is in ``kill_mask``.
+``disp`` turns ``s_kill_valid``/``s_kill_tag`` in cycle N into ``kill_valid`` and ``kill_mask`` (one bit per tag) in cycle N+1, registered. ``kill_mask`` holds every held, uncommitted tag accepted at or after the killed one, plus a tag accepted in cycle N itself. That tag counts as held, so a kill that names it removes that op alone. ``disp`` also gives the arbiter that set in cycle N itself, unregistered, as ``kill_now``. In cycle N+1 ``ord`` drives ``kill_ent``, combinationally, with one bit per op-table entry that is killed: the entry is valid, not committed, and its tag is in ``kill_mask``.
 
 In the cycle ``kill_valid`` is high every unit drops what it holds for the killed ops and treats an item it would accept in that cycle the same way. Load items (line stream, load lines, fills, wb ledger events, read IDs) are matched by tag, because a load's tag cannot be reused before the load is committed or killed. Store items are matched by entry through ``kill_ent``, because a committed store keeps its entry while its tag may already belong to a newer op. Items of a committed store are never killed.
 
