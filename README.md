@@ -75,7 +75,7 @@ Outside CI:
 | `make soak` | the random top-level tests that `dv/soak.sh` lists, each on 100 consecutive seeds from `SOAK_SEED` (default 1000) that no CI list runs, `JOBS` at a time; it fails as `make test` does, and the logs of failing runs stay in `build/soak/logs` |
 | `make eqy-splits` | eqy proofs that the module splits of this release, and the earlier move of the xlat queue state into `ojv_xlat_pend`, left the logic unchanged (needs the git history) |
 
-`make soak` ran twice on the RTL of this release (commit 2f6b37f), with every bound checker, the generation checkers included, 1,300 runs each. With `SOAK_SEED=7100`, before the core model could kill the op being offered, all 1,300 passed (2,609 s, four at a time beside a layout run and `make synth`). With `SOAK_SEED=7200`, on the core model of this tree, 1,299 passed (1,340 s, six at a time). `random_quick` seed 7279 stopped on `a_walk_in_pass` of the store-item generation checker: behind a store whose perform pass waited in the contiguous walker, eight passes were taken and some of them killed, so the walker's 3-bit pass ID came round again and the checker, which kept one stamp per ID, lost the store's pass. The RTL built every item for the right pass, and the ID only lets the walker's end item wait for a fill of the same ID. The checker now queues the contiguous passes in take order (Formal proofs, Store properties), and the seed, which passes since, is in `dv/tests/list.txt`. After that change `random_quick` seeds 7300 to 7329 passed. An earlier soak with `SOAK_SEED=5000` on the RTL before the kill lookup change (1,300 runs, 1,299 passed) found a `random_faults` run (seed 5092) that outlived the testbench's cycle watchdog while an ordered `vloxei8` of 512 elements was still making progress, so the watchdog now adds one worst-case round trip per element of every held ordered indexed op, and that seed is in the list too.
+`make soak` ran twice on the RTL of this release (commit 2f6b37f), with every bound checker, the generation checkers included, 1,300 runs each. With `SOAK_SEED=7100`, before the core model could kill the op being offered, all 1,300 passed (2,609 s, four at a time beside a layout run and `make synth`). With `SOAK_SEED=7200`, on the core model of this tree, 1,299 passed (1,340 s, six at a time). `random_quick` seed 7279 stopped on `a_walk_in_pass` of the store-item generation checker: behind a store whose perform pass waited in the contiguous walker, eight passes were taken and some of them killed, so the walker's 3-bit pass ID came round again and the checker, which kept one stamp per ID, lost the store's pass. The RTL built every item for the right pass, and the ID only lets the walker's end item wait for a fill of the same ID. The checker now queues the contiguous passes in take order (Formal proofs, Store properties), and the seed, which passes since, is in `dv/tests/list.txt`. After that change `random_quick` seeds 7300 to 7329, and `random_quick` and `random_kills` seeds 7400 to 7449, passed (130 runs by `dv/run_tests.sh` with a list of those seeds). An earlier soak with `SOAK_SEED=5000` on the RTL before the kill lookup change (1,300 runs, 1,299 passed) found a `random_faults` run (seed 5092) that outlived the testbench's cycle watchdog while an ordered `vloxei8` of 512 elements was still making progress, so the watchdog now adds one worst-case round trip per element of every held ordered indexed op, and that seed is in the list too.
 
 `make model` passed on the four models of this tree, each with no error found: `messages` (3,901,252 states) in 71 s, `pipeline` (959,720) in 162 s, `gather` (4,031,007) in 138 s and `writes` (707,848) in 13 s, 6 min 48 s with the builds, beside simulation jobs. The pipeline model lets the core kill the op dispatched in the kill cycle (Protocol models). On a machine at a load average near 20 the earlier runs took up to 525 s for one model, so the limit per model is 1200 s.
 
