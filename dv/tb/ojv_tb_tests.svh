@@ -1844,19 +1844,13 @@ endtask
 
 task automatic removed_fence(int limit);
   int waited = 0;
-  int target;
+  longint unsigned at;
   while (rob.size() != 0 || program_ops.size() != 0) begin
     @(posedge clk);
     if (++waited > limit)
       fail($sformatf("%s: %0d ops still held after %0d cycles", removed_what, rob.size(), limit));
   end
-  target = fence_done + 1;
-  fence_request++;
-  while (fence_done < target) begin
-    @(posedge clk);
-    if (++waited > limit)
-      fail($sformatf("%s: fence not accepted within %0d cycles", removed_what, limit));
-  end
+  wm_fence(limit - waited, removed_what, at);
 endtask
 
 // Eight uncommitted stores fill the op table, then count ops are offered
