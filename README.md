@@ -110,7 +110,7 @@ Outside CI:
 | `vluxei64`, every 8 elements in 2 lines, LMUL 8, unmasked / masked | 2.5 elements/cycle | 2.550 / 2.550 | `make test` (`perf_gather_8in2_lmul8`, `perf_gather_8in2_lmul8_masked`) |
 | Coverage of the RTL, line / branch | 90% | 100.0% / 99.7% | `make coverage` |
 
-Every figure in this table and the next (seed 1 where a range of seeds is given) was measured again, with the same values, by the 2-core clean-clone `.ci/run` of commit 6584061 (CI time), whose RTL is that of this tree. The streams run 96 ops under a 60-cycle read latency, a 20-cycle write response, no backpressure, a TLB that answers in 2 cycles and a core that commits each op as soon as it is done. Lines per cycle count the R (or W) beats from the first AR (or AW) to the last R (or B). The gather figures use the same memory, TLB and core, and count the vl elements of every op (masked-off ones included) from the first AR to the last R. The random stream is 40 LMUL-8 ops on bases less than 16 KiB apart, which all use one set of 64 random 8-byte aligned indices over 1 MiB, and the 8-in-2 streams alternate between two adjacent lines within every group of eight elements. `make test` runs seed 1 of each test. Where a range of seeds is given, seeds 2 to 8 are runs of the same test on this tree by `dv/run_tests.sh`, with a test list that names those seeds.
+Every figure in this table and the next (seed 1 where a range of seeds is given) was measured again, with the same values, by the 2-core clean-clone `.ci/run` of commit 4e26f3c (CI time), whose RTL is that of this tree. The streams run 96 ops under a 60-cycle read latency, a 20-cycle write response, no backpressure, a TLB that answers in 2 cycles and a core that commits each op as soon as it is done. Lines per cycle count the R (or W) beats from the first AR (or AW) to the last R (or B). The gather figures use the same memory, TLB and core, and count the vl elements of every op (masked-off ones included) from the first AR to the last R. The random stream is 40 LMUL-8 ops on bases less than 16 KiB apart, which all use one set of 64 random 8-byte aligned indices over 1 MiB, and the 8-in-2 streams alternate between two adjacent lines within every group of eight elements. `make test` runs seed 1 of each test. Where a range of seeds is given, seeds 2 to 8 are runs of the same test on this tree by `dv/run_tests.sh`, with a test list that names those seeds.
 
 The figures below have no target. They measure the cases that the known issues name, under the same memory, TLB and core.
 
@@ -171,10 +171,11 @@ The other runs have not passed:
 | Clean-clone `.ci/run`, as root with an empty HOME | Wall time | CPU time (user / system) | Commit |
 | --- | --- | --- | --- |
 | 8 cores, the machine's other jobs (layout runs, the netlist build) held at idle scheduling priority | 23 min 38 s | 7,355 s / 330 s | e6d0121 |
+| `taskset -c 0,1`, short simulation runs on the other six cores for about ten minutes | 38 min 36 s | 4,186 s / 249 s | 4e26f3c |
 | `taskset -c 0,1`, the other jobs (two layout runs in detailed routing, simulation builds) moved to the remaining six cores | 48 min 49 s | 5,249 s / 337 s | 6584061 |
 | `taskset -c 0-5`, the other jobs (one layout run in detailed routing, simulation runs) moved to the remaining two cores | 20 min 56 s | 5,279 s / 354 s | 2f8d984 |
 
-Every run passed every step, with 39 of 39 mutant rows killed, proved equivalent or waived. The 6-core run is of the last commit that changed anything but documents, with the 207 top-level runs and the store-item generation checker, and it gave the same performance figures. The 2-core run is of this tree before the merge of five new top-level tests (ten runs), the store-item generation checker, the shared include of the gate-level testbenches and a wording change in two testbench messages; it ran the 197 top-level runs, the macro build, co-simulation, `make gate-rtl`, the twelve proofs, coverage (100.0% of lines, 99.7% of branches, 34 of 34 cover points) and the mutant step. The CI of 8a9a413, the last landed commit, passed in 1,359 s on the CI machine. The 8-core figure above is of an earlier commit, before the netlist test, the model limit and the five new tests. An earlier 2-core run, of e702d9b on a busier machine, took 73 min 34 s.
+Every run passed every step, with 39 of 39 mutant rows killed, proved equivalent or waived. The first row is of this tree but for later changes to documents and one testbench task, whose fence wait now calls the bounded fence task of the write tests (the seven runs that use it passed after the change). It ran the 214 top-level runs, the macro build, co-simulation, `make gate-rtl`, the twelve proofs, coverage (100.0% of lines, 99.7% of branches, 34 of 34 cover points) and the mutant step, and gave every performance figure of Measured results. The other rows are of earlier commits with fewer tests and the RTL before the kill lookup change. The CI of b0813bd, the last landed commit, passed in 928 s on the CI machine.
 
 ## Known issues
 
@@ -194,4 +195,4 @@ Every run passed every step, with 39 of 39 mutant rows killed, proved equivalent
 - Reference model and core model gaps, found by reading and reached by no test. The reference model expects the highest element's value on every byte that a store writes, also for an unordered indexed store whose elements reach one byte through two virtual pages mapped to one frame, where the interface specification leaves the value free (Element semantics), so such a test would fail on a correct block. The reference model and the decode in `ojv_lsu_chk` take a mask op with `width` 5, 6 or 7 as legal, while the block traps it with cause 2 as the specification says, and `illegal` dispatches no such op, no illegal op with vl = 0 and no op other than unit-stride with a nonzero `umop`. The core model never dispatches a tag in the cycle of its commit, which only the bounded proof `once` covers (doc/formal.rst). No check of the testbench would catch a source register read requested in the cycle of the op's completion.
 - Checker gaps. The st checker follows every op-table entry by its generation (doc/formal.rst, Store properties): an AW must carry a line item of its entry's current store, taken after that store completed and while `ord` holds it committed and performing, and every capture write, slot read and image read must belong to that store. Every store item now carries the generation of its entry from the AGU's take of its perform pass, through the contiguous walker, the coalescer and `xlat`, and `st` takes it only while that generation holds the entry (`a_sl_gen_current`, doc/formal.rst, Store properties). Inside the AGU only the pass is followed up to the register where an item is made, so an item that the walker or the element engine's address pipe builds for a later pass of the same entry from state left over from an earlier pass is not caught. The checker's shadows follow when each register loads, not what it holds, so a register that keeps an old item while its engine moves on is caught only where the item's entry, tag or kind differs from its stamp (`a_lq_stamped`). doc/formal.rst gives a planted fault of each kind and what fired on it. The check pass of a killed list store in the AGU or `xlat` is not followed, nor is any address. `make formal` proves the setup IDs of review row L8 (`a_setup_id_distinct`, `a_setup_landing_owned`) without a bound on `ojv_agu_elem_setup` alone, with the walker assumed; the data of the operands and everything after the walker are not proved. The fill generator's ID in the address pipe is not kept clear of IDs still in flight; by reasoning this can only hold back the last beat of a pass, which no test shows.
 - The equivalence proofs of mutant rows `M42` and `M44` compare the mutated register's next value only where its valid bit is set. That every read of those registers is gated by that bit is argued in doc/mutants.rst, not proved.
-- CI time. The 2-core clean-clone run of 6584061 took 48 min 49 s, and the 6-core run of 2f8d984, which adds ten short top-level runs and the store-item generation checker, 20 min 56 s (CI time above). That last commit has not been timed on two cores; from its CPU time, about the same as the 2-core run's, it should take about 50 minutes there. Wall-clock limits remain on single runs (120 s per unit testbench run, 300 s per top-level run, 500 s per proof) and can fail a correct run on a starved machine: on the shared machine at `nice 10` the st unit run once took 130 s of wall time for 13 s of CPU.
+- CI time. The 2-core clean-clone run of 4e26f3c took 38 min 36 s (CI time above). Wall-clock limits remain on single runs (120 s per unit testbench run, 300 s per top-level run, 500 s per proof) and can fail a correct run on a starved machine: on the shared machine at `nice 10` the st unit run once took 130 s of wall time for 13 s of CPU.
