@@ -133,16 +133,16 @@ module ojv_sl_gen_chk #(
         gen: nxt_store ? gen_reg[nxt_ent] : '0
     };
 
-    // A beat belongs to the oldest pass of the element engine that no kill removes now
-    elem_head = -1;
-    for (int j = elem_q.size() - 1; j >= 0; j--) if (!killed(elem_q[j])) elem_head = j;
-    ps_stamp = elem_head >= 0 ? elem_q[elem_head] : '0;
-
     // The walker's op is the oldest pass alive under its ID
     walk_pass = -1;
     for (int j = contig_q.size() - 1; j >= 0; j--)
       if (!killed(contig_q[j].stamp) && contig_q[j].id == walk_id) walk_pass = j;
     walk_stamp = walk_pass >= 0 ? contig_q[walk_pass].stamp : '0;
+
+    // A beat belongs to the oldest pass of the element engine that no kill removes now
+    elem_head = -1;
+    for (int j = elem_q.size() - 1; j >= 0; j--) if (!killed(elem_q[j])) elem_head = j;
+    ps_stamp = elem_head >= 0 ? elem_q[elem_head] : '0;
     ps_store = ps_kind == `OJV_ITEM_STORE;
     ps_fire = ps_valid && ps_ready && !(kill_valid && (ps_store ? kill_ent[ps_ent] : kill_mask[ps_tag]));
 
