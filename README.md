@@ -175,7 +175,7 @@ The other runs have not passed:
 | `taskset -c 0,1`, the other jobs (two layout runs in detailed routing, simulation builds) moved to the remaining six cores | 48 min 49 s | 5,249 s / 337 s | 6584061 |
 | `taskset -c 0-5`, the other jobs (one layout run in detailed routing, simulation runs) moved to the remaining two cores | 20 min 56 s | 5,279 s / 354 s | 2f8d984 |
 
-Every run passed every step, with 39 of 39 mutant rows killed, proved equivalent or waived. The first row is of this tree but for later changes to documents and one testbench task, whose fence wait now calls the bounded fence task of the write tests (the seven runs that use it passed after the change). It ran the 214 top-level runs, the macro build, co-simulation, `make gate-rtl`, the twelve proofs, coverage (100.0% of lines, 99.7% of branches, 34 of 34 cover points) and the mutant step, and gave every performance figure of Measured results. The other rows are of earlier commits with fewer tests and the RTL before the kill lookup change. The CI of b0813bd, the last landed commit, passed in 928 s on the CI machine.
+Every run passed every step, with 39 of 39 mutant rows killed, proved equivalent or waived. The first row is of this tree but for later changes to documents, to one testbench task, whose fence wait now calls the bounded fence task of the write tests, and to the order of two lookups in the store-item generation checker. The runs that use them passed after these changes (`kill_at_accept` on its seeds, `random_quick` 1 and 7279, `random_kills` 1, `random_scatter` 527). It ran the 214 top-level runs, the macro build, co-simulation, `make gate-rtl`, the twelve proofs, coverage (100.0% of lines, 99.7% of branches, 34 of 34 cover points) and the mutant step, and gave every performance figure of Measured results. The other rows are of earlier commits with fewer tests and the RTL before the kill lookup change. The CI of b0813bd, the last landed commit, passed in 928 s on the CI machine.
 
 ## Known issues
 
