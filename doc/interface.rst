@@ -416,7 +416,7 @@ An op with several errors reports the lowest element. A granule that no active e
 
 **Write watchdog.** With ``WR_WDOG`` = L not zero, a write whose B has not arrived L cycles after its AW handshake times out within the same bound. A timeout logs cause 3 with the line's physical address and write-tracker entry and counts the write as finished for its store, so the store can leave the op table. The write-tracker entry stays allocated until the late B, so its ID is not reused and a later write with a common strobed byte to the same line keeps waiting for it. The late B frees the entry and reports nothing, whatever its BRESP. If the B never comes, the entry stays allocated until reset. A later write with a common strobed byte on that line then never goes out, and neither does any later ordered write when the lost one was ordered. The waiting line stalls its own perform pass and every later load and store line, because ``st`` sends store lines in order and ``xlat`` releases all lines in order. The cause-3 entry is then the only report, because a logged hang is preferred to a silent overwrite. With L = 0 a write waits for its B forever, so a B that never comes is not logged, its store never leaves the op table and no fence is accepted. A change of ``WR_WDOG`` applies at once to every write in flight, so a write issued before a change between two non-zero limits times out between the bounds of the old and the new limit. Writes do not age while the limit is 0, so a write issued then times out between L and L + L/4 + 8 cycles after a change to L. Writes that time out together are logged one per cycle, lowest write-tracker entry first.
 
-**Write errors.** A BRESP of SLVERR (cause 1) or DECERR (cause 2) is logged with the line's physical address and write-tracker entry. Memory may or may not hold the line's data.
+**Write errors.** A BRESP of SLVERR (cause 1) or DECERR (cause 2) is logged with the line's physical address and write-tracker entry. Memory may or may not hold the line's data. A BRESP error is an event of the cycle after its B handshake (APB slave and registers). For a B handshake in cycle N, the first ``IRQ_STATUS`` read to see the error is one set up in cycle N + 2, and ``irq`` rises in cycle N + 2 when the status bit that the error sets is enabled.
 
 **The error log** is a FIFO of four entries with the oldest visible in ``ELOG_CAUSE``, ``ELOG_ADDR_LO`` and ``ELOG_ADDR_HI``; ``ELOG_POP`` removes it. While the log is empty these registers read 0. Causes 1 to 5 set ``IRQ_STATUS`` [0], cause 7 sets ``IRQ_STATUS`` [2]. An error that finds the log full is dropped, counted in ``ELOG_STATUS`` [23:16] and sets ``IRQ_STATUS`` [1]. A dropped error sets no other status bit. Errors of one cycle enter the log in this order: write tracker, store assembly, operand images, wb. Up to four errors can arrive in one cycle, and those that find no free entry are the ones dropped (for example, with three entries in the log, a write-tracker and a wb error in one cycle log the write-tracker error and drop the wb error). Cause 6 (a fault reply to a perform-pass translation) is reserved and never logged, because a perform pass never translates: contiguous stores carry the frames of their check and list stores read theirs from the page list.
 
