@@ -164,7 +164,7 @@ Agnostic fills of list loads are produced by the element engine in the same form
 
 Inside the AGU, the element engine (``ojv_agu_elem``) hands pieces to the coalescer (``ojv_agu_coal``) on a *piece stream*, one beat per cycle with ``ps_valid``/``ps_ready``. A beat carries the pass header (``ps_ent``, ``ps_tag``, ``ps_kind`` = ``OJV_ITEM_LOAD`` or ``OJV_ITEM_STORE``, ``ps_fof``, ``ps_ord``, ``ps_window`` for unordered indexed coalescing, ``ps_reg`` = ``VD``, ``ps_check`` for the check pass of a list store) and up to four pieces in walk order, each with its valid bit in ``ps_pvalid``, its line address (virtual address bits 63 to 6) in ``ps_line`` and its fields in ``ps_piece``. ``ps_last`` marks the pass's last beat, which may carry no piece. The engine sends ``ps_last`` only after every fill of the pass has been accepted by ``wb``. The coalescer turns a pass's beats into line items and sends exactly one item with ``lq_last`` per pass: its last line, or an end item when no line is left. Both stop at once for a killed entry or tag. After an ``abort`` from ``xlat`` the engine stops walking and sends a ``ps_last`` beat with no piece; the coalescer may drop the pass's open lines, because each of them holds only elements above the faulting one.
 
-The AGU top runs one pass at a time. A pass is taken by the contiguous engine or the element engine according to its op, and it is not started while the other engine still has items of an earlier pass to send, so the items of one pass stay consecutive on the line stream.
+The AGU top runs one pass at a time. A pass is taken by the contiguous engine or the element engine according to its op, and it is not started while the other engine still has items of an earlier pass to send, so the items of one pass stay consecutive on the line stream. This routing sits in ``ojv_agu_link``, together with the check bit of each entry, the port-A slot shared by the element engine and the restore, and the muxes that merge the two engines' line streams, image reads, image errors and fills onto the AGU's ports. ``ojv_agu`` itself only connects the link, the two engines, the coalescer, the fill generator, the restore (``ojv_agu_elem_rest``) and the port-A arbiter (``ojv_agu_porta``).
 
 The contiguous engine is three modules. ``ojv_agu_contig`` takes the pass, computes its byte bounds in stages 1 and 2 and defines the layout of the op info that travels with it down the pipeline. ``ojv_agu_contig_image`` holds the elastic stages 3 to 6, which land the mask, build the active and fill images, shift the active image into line order and find the first active byte and lowest element of every line. It reads the op info at offsets that ``ojv_agu_contig`` passes as parameters, so the layout is written down once. ``ojv_agu_walk`` is the walker. The split moved no register and changed no stage, and eqy proves it equivalent to the unsplit module with its walker (``dv/eqy/agu_contig.eqy``, Formal proofs, Equivalence of the module splits). The agu unit testbench passes unchanged (13,159 checks).
 
@@ -211,7 +211,7 @@ The coalescer (``ojv_agu_coal``) keeps a ring of eight line slots. A piece whose
 
 Open lines close lazily: at the first piece of the next window, when a new line needs the place of the oldest one, or at the end of the pass. This gives the same items as closing them at the end of the window. In an unordered window, a piece whose line already holds 8 pieces closes that line and every line opened before it, then opens a new line, so items still leave in the order their lines were opened. In a run, a full line simply closes. The newest line of a pass stays open until the ``ps_last`` beat has been placed and then takes ``lq_last``; a pass that placed no piece ends with an end item.
 
-A kill drops the killed slots, the held beats and the output item in the kill cycle, and a killed slot leaves the ring as a one-cycle bubble. The coalescer does not take ``abort``: the engine's empty ``ps_last`` beat closes the open lines, and ``xlat`` drops those whose elements all lie above the fault. ``busy`` is high while the coalescer holds a beat, a slot or an item. Each item carries its pass's ``ps_check`` as ``lq_check``, because the items of a check pass can still be in the ring when the next pass starts. ``lq_pre``, ``lq_ppn``, ``lq_rel`` and ``lq_rot`` of list items are driven by the AGU top.
+A kill drops the killed slots, the held beats and the output item in the kill cycle, and a killed slot leaves the ring as a one-cycle bubble. The coalescer does not take ``abort``: the engine's empty ``ps_last`` beat closes the open lines, and ``xlat`` drops those whose elements all lie above the fault. ``busy`` is high while the coalescer holds a beat, a slot or an item. Each item carries its pass's ``ps_check`` as ``lq_check``, because the items of a check pass can still be in the ring when the next pass starts. ``lq_pre``, ``lq_ppn``, ``lq_rel`` and ``lq_rot`` of list items are driven by ``ojv_agu_link``.
 
 The fill generator (``ojv_agu_lfill``) takes the op record and the mask register of a load pass and sends the pass's agnostic fills in register order. It looks at one register per cycle and skips registers without an agnostic byte. A store, or a load with no agnostic policy in effect (``VTA`` clear, and ``VMA`` clear or the op unmasked), is taken without a cycle of work. ``busy`` stays high until the last fill has been taken, so the engine can hold back ``ps_last`` on it. A kill of the op's tag drops the op and its pending fill.
 
@@ -261,7 +261,7 @@ Check items are translated in the line queue like load lines and release in orde
 
 Perform items read the page list when ``xlat`` accepts them, so the RAM's read latency is hidden by the input register. The first line item of a perform pass reads the store's base entry, and each later line item reads the same entry again or, when its virtual page changed, the next one. The item is then queued as already translated and asks the TLB nothing. Take a store whose check pass met pages 0x10, 0x10, 0x20, 0x10 and 0x30 in that order: it writes four entries (frames of 0x10, 0x20, 0x10, 0x30), and its perform pass reads them back in the same order.
 
-The element engine takes check and perform passes of list stores like load passes. It reads the store's mask and index registers from ``st`` with ``img_rd_*`` instead of port A (image 0 is the mask when the store is masked, the index registers follow). An image read is never refused and its data lands two cycles later, exactly as a port-A grant, so the setup entries and the walker's index buffers work unchanged. The AGU top keeps one check bit per op-table entry, set when it takes a check pass and cleared when it takes any other pass of that entry, and gives it to the coalescer as ``ps_check``. This is safe because a store's perform pass is named only after its check result, so an entry never has two passes in the AGU at once.
+The element engine takes check and perform passes of list stores like load passes. It reads the store's mask and index registers from ``st`` with ``img_rd_*`` instead of port A (image 0 is the mask when the store is masked, the index registers follow). An image read is never refused and its data lands two cycles later, exactly as a port-A grant, so the setup entries and the walker's index buffers work unchanged. The AGU top (``ojv_agu_link``) keeps one check bit per op-table entry, set when it takes a check pass and cleared when it takes any other pass of that entry, and gives it to the coalescer as ``ps_check``. This is safe because a store's perform pass is named only after its check result, so an entry never has two passes in the AGU at once.
 
 In ``ord`` a list store is wide. Its check pass becomes a candidate once capture has ended and is named with ``nxt_pass`` = ``OJV_PASS_CHECK`` and ``nxt_limit`` = ``EVL``, in age order with the load passes. The AGU's ``pass_done`` of a check pass changes nothing in ``ord``. The store completes when both ``cap_done`` and ``pchk`` have arrived, with a trap at ``pchk_elem`` when ``pchk_fault`` is set. Its perform pass is named after commit with ``nxt_limit`` set to the trap element, else ``EVL``, and the store leaves at ``st_done`` like any other store.
 

@@ -168,15 +168,13 @@ module ojv_agu #(
   wire                   e_pass_valid;
   wire                   e_pass_take;
 
-  // Image reads of both engines, and the check flag of list passes by entry
+  // Image reads of both engines
   wire                   c_img_rd_valid;
   wire [      ENT_W-1:0] c_img_rd_ent;
   wire [            3:0] c_img_rd_idx;
   wire                   e_img_rd_valid;
   wire [      ENT_W-1:0] e_img_rd_ent;
   wire [            3:0] e_img_rd_idx;
-  reg  [    NUM_OPS-1:0] check_ent_reg;
-  reg  [    NUM_OPS-1:0] check_ent_next;
   wire                   e_pa_req_valid;
   wire [`OJV_PREG_W-1:0] e_pa_req_reg;
   wire                   lf_valid;
@@ -241,52 +239,12 @@ module ojv_agu #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire                   k_lq_check;
 
-  // Pass routing: list ops are every op but unit-stride without fields,
-  // whole-register and mask ops
-  wire                   nxt_unit;
-  wire                   nxt_list;
-  wire                   contig_busy;
-  wire                   list_busy;
-  wire                   hold_take;
-
-  assign nxt_unit = nxt_rec[`OJV_OP_MOP] == `OJV_MOP_UNIT;
-  assign nxt_list = ~nxt_unit | ((nxt_rec[`OJV_OP_NF] != 3'd0) &
-      ((nxt_rec[`OJV_OP_UMOP] == `OJV_UMOP_NORMAL) | (nxt_rec[`OJV_OP_UMOP] == `OJV_UMOP_FOF)));
-  assign contig_busy = (setup_count != 3'd0) | walk_busy | c_lq_valid | c_fl_valid;
-  assign list_busy = elem_busy | coal_busy | lf_busy | lf_fl_valid;
-  assign hold_take = rs_req_valid | rest_busy;
-  assign c_nxt_valid = nxt_valid & ~nxt_list & ~list_busy & ~hold_take;
-  assign e_pass_valid = nxt_valid & nxt_list & ~contig_busy & ~hold_take;
-  assign nxt_take = c_nxt_take | e_pass_take;
-
-  // A store entry has at most one pass in the element engine and coalescer at
-  // a time, because its perform pass is named only after its check result, so
-  // the check flag can be kept by entry
-  always @* begin
-    check_ent_next = check_ent_reg;
-    if (e_pass_take) begin
-      check_ent_next[nxt_ent] = (nxt_pass == `OJV_PASS_CHECK);
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      check_ent_reg <= {NUM_OPS{1'b0}};
-    end else begin
-      check_ent_reg <= check_ent_next;
-    end
-  end
-
-  // The engines never hold passes at the same time, so their image reads
-  // never meet
-  assign img_rd_valid = c_img_rd_valid | e_img_rd_valid;
-  assign img_rd_ent = c_img_rd_valid ? c_img_rd_ent : e_img_rd_ent;
-  assign img_rd_idx = c_img_rd_valid ? c_img_rd_idx : e_img_rd_idx;
-
-  // The restore reads share the element engine's port-A slot; it runs only
-  // while no pass is in flight
-  assign list_req_valid = rest_busy ? r_pa_req_valid : e_pa_req_valid;
-  assign list_req_reg = rest_busy ? r_pa_req_reg : e_pa_req_reg;
+  // Routing and grants from the link
+  wire                   e_pass_check;
+  wire                   rest_start_ok;
+  wire                   e_pa_req_grant;
+  wire                   r_pa_req_grant;
+  wire                   ps_check;
 
   ojv_agu_porta u_porta (
       .clk            (clk),
@@ -382,7 +340,7 @@ module ojv_agu #(
       .pass_ent     (nxt_ent),
       .pass_rec     (nxt_rec),
       .pass_limit   (nxt_limit),
-      .pass_check   (nxt_pass == `OJV_PASS_CHECK),
+      .pass_check   (e_pass_check),
       .kill_valid   (kill_valid),
       .kill_ent     (kill_ent),
       .kill_mask    (kill_mask),
@@ -390,7 +348,7 @@ module ojv_agu #(
       .abort_tag    (abort_tag),
       .pa_req_valid (e_pa_req_valid),
       .pa_req_reg   (e_pa_req_reg),
-      .pa_req_grant (list_req_grant & ~rest_busy),
+      .pa_req_grant (e_pa_req_grant),
       .pa_rsp_data  (s_vrfa_data),
       .img_rd_valid (e_img_rd_valid),
       .img_rd_ent   (e_img_rd_ent),
@@ -449,7 +407,7 @@ module ojv_agu #(
       .ps_fof    (ps_fof),
       .ps_ord    (ps_ord),
       .ps_window (ps_window),
-      .ps_check  (check_ent_reg[ps_ent] & (ps_kind == `OJV_ITEM_STORE)),
+      .ps_check  (ps_check),
       .ps_reg    (ps_reg),
       .ps_last   (ps_last),
       .ps_pvalid (ps_pvalid),
@@ -499,7 +457,7 @@ module ojv_agu #(
       .rst_n       (rst_n),
       .kill_valid  (kill_valid),
       .kill_mask   (kill_mask),
-      .start_ok    (~contig_busy & ~list_busy),
+      .start_ok    (rest_start_ok),
       .rs_req_valid(rs_req_valid),
       .rs_req_ready(rs_req_ready),
       .rs_req_tag  (rs_req_tag),
@@ -511,7 +469,7 @@ module ojv_agu #(
       .rs_req_nregs(rs_req_nregs),
       .pa_req_valid(r_pa_req_valid),
       .pa_req_reg  (r_pa_req_reg),
-      .pa_req_grant(list_req_grant & rest_busy),
+      .pa_req_grant(r_pa_req_grant),
       .pa_rsp_data (s_vrfa_data),
       .fl_valid    (r_fl_valid),
       .fl_ready    (r_fl_ready),
@@ -522,56 +480,142 @@ module ojv_agu #(
       .busy        (rest_busy)
   );
 
-  // Line stream: at most one source holds an item
-  wire k_store;
-  wire k_killed;
-
-  assign k_store = (k_lq_kind == `OJV_ITEM_STORE) | (k_lq_kind == `OJV_ITEM_STORE_END);
-  assign k_killed = kill_valid & (k_store ? kill_ent[k_lq_ent] : kill_mask[k_lq_tag]);
-  assign c_lq_ready = lq_ready;
-  assign k_lq_ready = lq_ready & ~c_lq_valid;
-
-  assign lq_valid = c_lq_valid | k_lq_valid;
-  assign lq_kind = c_lq_valid ? c_lq_kind : k_lq_kind;
-  assign lq_last = c_lq_valid ? c_lq_last : k_lq_last;
-  assign lq_ent = c_lq_valid ? c_lq_ent : k_lq_ent;
-  assign lq_tag = c_lq_valid ? c_lq_tag : k_lq_tag;
-  assign lq_fof = c_lq_valid ? c_lq_fof : k_lq_fof;
-  assign lq_va = c_lq_valid ? c_lq_va : k_lq_va;
-  assign lq_pre = c_lq_valid & c_lq_pre;
-  assign lq_ppn = c_lq_ppn;
-  assign lq_status = c_lq_valid ? c_lq_status : `OJV_TLB_OK;
-  assign lq_bmask = c_lq_valid ? c_lq_bmask : k_lq_bmask;
-  assign lq_elem = c_lq_valid ? c_lq_elem : k_lq_elem;
-  assign lq_reg = c_lq_valid ? c_lq_reg : k_lq_reg;
-  assign lq_rel = c_lq_valid ? c_lq_rel : 4'd0;
-  assign lq_rot = c_lq_valid ? c_lq_rot : {LOGB{1'b0}};
-  assign lq_eew = c_lq_valid ? c_lq_eew : 2'd0;
-  assign lq_list = ~c_lq_valid & k_lq_valid & k_lq_list;
-  assign lq_ord = ~c_lq_valid & k_lq_valid & k_lq_ord;
-  assign lq_pieces = c_lq_valid ? {`OJV_PCS_W{1'b0}} : k_lq_pieces;
-  assign lq_check = ~c_lq_valid & k_lq_valid & k_lq_check;
-
-  assign pass_done_valid = c_pass_done_valid | (k_lq_valid & k_lq_ready & k_lq_last & ~k_killed);
-  assign pass_done_ent = c_pass_done_valid ? c_pass_done_ent : k_lq_ent;
-
-  // Image errors: the engines never read images in the same cycle
-  assign agu_err_valid = c_img_err_valid | e_img_err_valid;
-  assign agu_err_cause = `OJV_LOG_IMG_DBE;
-  assign agu_err_line = {(PA_W - 6) {1'b0}};
-  assign agu_err_id_valid = 1'b0;
-  assign agu_err_id = 6'd0;
-
-  // Fills: contiguous, list, then restore
-  assign c_fl_ready = fl_ready;
-  assign lf_fl_ready = fl_ready & ~c_fl_valid;
-  assign r_fl_ready = fl_ready & ~c_fl_valid & ~lf_fl_valid;
-
-  assign fl_valid = c_fl_valid | lf_fl_valid | r_fl_valid;
-  assign fl_tag = c_fl_valid ? c_fl_tag : lf_fl_valid ? lf_fl_tag : r_fl_tag;
-  assign fl_reg = c_fl_valid ? c_fl_reg : lf_fl_valid ? lf_fl_reg : r_fl_reg;
-  assign fl_bmask = c_fl_valid ? c_fl_bmask : lf_fl_valid ? lf_fl_bmask : r_fl_bmask;
-  assign fl_restore = ~c_fl_valid & ~lf_fl_valid & r_fl_valid;
-  assign fl_data = fl_restore ? r_fl_data : {VLEN{1'b1}};
+  ojv_agu_link #(
+      .VLEN   (VLEN),
+      .NUM_OPS(NUM_OPS),
+      .PA_W   (PA_W)
+  ) u_link (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .nxt_valid        (nxt_valid),
+      .nxt_take         (nxt_take),
+      .nxt_ent          (nxt_ent),
+      .nxt_pass         (nxt_pass),
+      .nxt_rec          (nxt_rec),
+      .pass_done_valid  (pass_done_valid),
+      .pass_done_ent    (pass_done_ent),
+      .kill_valid       (kill_valid),
+      .kill_ent         (kill_ent),
+      .kill_mask        (kill_mask),
+      .c_nxt_valid      (c_nxt_valid),
+      .c_nxt_take       (c_nxt_take),
+      .c_pass_done_valid(c_pass_done_valid),
+      .c_pass_done_ent  (c_pass_done_ent),
+      .setup_count      (setup_count),
+      .walk_busy        (walk_busy),
+      .e_pass_valid     (e_pass_valid),
+      .e_pass_take      (e_pass_take),
+      .e_pass_check     (e_pass_check),
+      .elem_busy        (elem_busy),
+      .coal_busy        (coal_busy),
+      .lf_busy          (lf_busy),
+      .rs_req_valid     (rs_req_valid),
+      .rest_busy        (rest_busy),
+      .rest_start_ok    (rest_start_ok),
+      .e_pa_req_valid   (e_pa_req_valid),
+      .e_pa_req_reg     (e_pa_req_reg),
+      .e_pa_req_grant   (e_pa_req_grant),
+      .r_pa_req_valid   (r_pa_req_valid),
+      .r_pa_req_reg     (r_pa_req_reg),
+      .r_pa_req_grant   (r_pa_req_grant),
+      .list_req_valid   (list_req_valid),
+      .list_req_reg     (list_req_reg),
+      .list_req_grant   (list_req_grant),
+      .c_img_rd_valid   (c_img_rd_valid),
+      .c_img_rd_ent     (c_img_rd_ent),
+      .c_img_rd_idx     (c_img_rd_idx),
+      .e_img_rd_valid   (e_img_rd_valid),
+      .e_img_rd_ent     (e_img_rd_ent),
+      .e_img_rd_idx     (e_img_rd_idx),
+      .img_rd_valid     (img_rd_valid),
+      .img_rd_ent       (img_rd_ent),
+      .img_rd_idx       (img_rd_idx),
+      .c_img_err_valid  (c_img_err_valid),
+      .e_img_err_valid  (e_img_err_valid),
+      .agu_err_valid    (agu_err_valid),
+      .agu_err_cause    (agu_err_cause),
+      .agu_err_line     (agu_err_line),
+      .agu_err_id_valid (agu_err_id_valid),
+      .agu_err_id       (agu_err_id),
+      .ps_ent           (ps_ent),
+      .ps_kind          (ps_kind),
+      .ps_check         (ps_check),
+      .c_lq_valid       (c_lq_valid),
+      .c_lq_ready       (c_lq_ready),
+      .c_lq_kind        (c_lq_kind),
+      .c_lq_last        (c_lq_last),
+      .c_lq_ent         (c_lq_ent),
+      .c_lq_tag         (c_lq_tag),
+      .c_lq_fof         (c_lq_fof),
+      .c_lq_va          (c_lq_va),
+      .c_lq_pre         (c_lq_pre),
+      .c_lq_ppn         (c_lq_ppn),
+      .c_lq_status      (c_lq_status),
+      .c_lq_bmask       (c_lq_bmask),
+      .c_lq_elem        (c_lq_elem),
+      .c_lq_reg         (c_lq_reg),
+      .c_lq_rel         (c_lq_rel),
+      .c_lq_rot         (c_lq_rot),
+      .c_lq_eew         (c_lq_eew),
+      .k_lq_valid       (k_lq_valid),
+      .k_lq_ready       (k_lq_ready),
+      .k_lq_kind        (k_lq_kind),
+      .k_lq_last        (k_lq_last),
+      .k_lq_ent         (k_lq_ent),
+      .k_lq_tag         (k_lq_tag),
+      .k_lq_fof         (k_lq_fof),
+      .k_lq_va          (k_lq_va),
+      .k_lq_bmask       (k_lq_bmask),
+      .k_lq_elem        (k_lq_elem),
+      .k_lq_reg         (k_lq_reg),
+      .k_lq_list        (k_lq_list),
+      .k_lq_ord         (k_lq_ord),
+      .k_lq_check       (k_lq_check),
+      .k_lq_pieces      (k_lq_pieces),
+      .lq_valid         (lq_valid),
+      .lq_ready         (lq_ready),
+      .lq_kind          (lq_kind),
+      .lq_last          (lq_last),
+      .lq_ent           (lq_ent),
+      .lq_tag           (lq_tag),
+      .lq_fof           (lq_fof),
+      .lq_va            (lq_va),
+      .lq_pre           (lq_pre),
+      .lq_ppn           (lq_ppn),
+      .lq_status        (lq_status),
+      .lq_bmask         (lq_bmask),
+      .lq_elem          (lq_elem),
+      .lq_reg           (lq_reg),
+      .lq_rel           (lq_rel),
+      .lq_rot           (lq_rot),
+      .lq_eew           (lq_eew),
+      .lq_list          (lq_list),
+      .lq_ord           (lq_ord),
+      .lq_pieces        (lq_pieces),
+      .lq_check         (lq_check),
+      .c_fl_valid       (c_fl_valid),
+      .c_fl_ready       (c_fl_ready),
+      .c_fl_tag         (c_fl_tag),
+      .c_fl_reg         (c_fl_reg),
+      .c_fl_bmask       (c_fl_bmask),
+      .lf_fl_valid      (lf_fl_valid),
+      .lf_fl_ready      (lf_fl_ready),
+      .lf_fl_tag        (lf_fl_tag),
+      .lf_fl_reg        (lf_fl_reg),
+      .lf_fl_bmask      (lf_fl_bmask),
+      .r_fl_valid       (r_fl_valid),
+      .r_fl_ready       (r_fl_ready),
+      .r_fl_tag         (r_fl_tag),
+      .r_fl_reg         (r_fl_reg),
+      .r_fl_bmask       (r_fl_bmask),
+      .r_fl_data        (r_fl_data),
+      .fl_valid         (fl_valid),
+      .fl_ready         (fl_ready),
+      .fl_tag           (fl_tag),
+      .fl_reg           (fl_reg),
+      .fl_bmask         (fl_bmask),
+      .fl_restore       (fl_restore),
+      .fl_data          (fl_data)
+  );
 
 endmodule

@@ -19,6 +19,7 @@ rtl/ojv_agu_elem.v
 rtl/ojv_agu_elem_rest.v
 rtl/ojv_agu_coal.v
 rtl/ojv_agu_lfill.v
+rtl/ojv_agu_link.v
 rtl/ojv_agu.v
 rtl/ojv_xlat_pcache.v
 rtl/ojv_xlat_miss.v

@@ -1,5 +1,5 @@
 // Unit testbench of ojv_agu: random contiguous passes against a byte-level model
-// Run: verilator --binary --timing --assert -j 0 -Wno-fatal +incdir+rtl --top-module tb_ojv_agu -Mdir build/agu/tb dv/unit/agu/tb_ojv_agu.sv dv/chk/ojv_agu_chk.sv rtl/ojv_agu.v rtl/ojv_agu_porta.v rtl/ojv_agu_contig_image.v rtl/ojv_agu_contig.v rtl/ojv_agu_walk.v && build/agu/tb/Vtb_ojv_agu
+// Run: dv/unit/run_unit.sh agu
 
 `include "ojv_defs.vh"
 
