@@ -20,7 +20,7 @@ Verilator 5.052 has no option of its own for branch coverage. ``--coverage-line`
    * - branch
      - each arm of an ``if`` and each side of a ``?:`` operator, also in continuous assignments
 
-A continuous assignment without ``?:`` carries no point, so boolean logic written as ``assign`` (most of the decode in ``ojv_disp``, for example) is measured by neither figure. The purely structural files ``ojv_agu_elem.v`` and ``ojv_lsu.v`` have no points at all. Expression and toggle coverage (``--coverage-expr``, ``--coverage-toggle``) would measure that logic and are not collected. A parameterized module gets one set of points per parameter set, so ``ojv_fifo`` appears five times in its counts.
+A continuous assignment without ``?:`` carries no point, so boolean logic written as ``assign`` (most of the decode in ``ojv_disp``, for example) is measured by neither figure. The purely structural files ``ojv_agu.v``, ``ojv_agu_elem.v`` and ``ojv_lsu.v`` have no points at all. Expression and toggle coverage (``--coverage-expr``, ``--coverage-toggle``) would measure that logic and are not collected. A parameterized module gets one set of points per parameter set, so ``ojv_fifo`` appears five times in its counts.
 
 Method
 ------
@@ -39,7 +39,7 @@ No point is excluded. An exclusion goes in ``dv/coverage_waivers.txt``, one per 
 Results
 -------
 
-The figures below come from the ``make coverage`` step of a clean-clone ``.ci/run`` on 8 cores of commit dbeb3fa. It merged 195 runs of ``make test`` (the 192 lines of ``dv/tests/list.txt`` less its two expected failures, and the five unit testbenches) in 3 s and took 46 s in all. The RTL has not changed since, but the tests have. Later commits changed ``reset_in_flight`` and added its seed 3009, added ``writes_32_in_flight`` with seeds 1 to 3 and ``random_faults`` seed 5092, raised the testbench's cycle watchdog by a round trip per element of every held ordered indexed op, gave the st checker its generation checks, made the st and agu_elem unit testbenches call their drivers once, and changed the port checker for the netlist build only. The clean-clone ``.ci/run`` of commit e6d0121, which holds all of these, passed its coverage step (README, CI time), and its figures are not in the tables below.
+The figures below come from the ``make coverage`` step of a clean-clone ``.ci/run`` on 8 cores of commit dbeb3fa. It merged 195 runs of ``make test`` (the 192 lines of ``dv/tests/list.txt`` less its two expected failures, and the five unit testbenches) in 3 s and took 46 s in all. The RTL has not changed since, but the tests have. Later commits changed ``reset_in_flight`` and added its seed 3009, added ``writes_32_in_flight`` with seeds 1 to 3 and ``random_faults`` seed 5092, raised the testbench's cycle watchdog by a round trip per element of every held ordered indexed op, gave the st checker its generation checks, made the st and agu_elem unit testbenches call their drivers once, and changed the port checker for the netlist build only. The clean-clone ``.ci/run`` of commit e6d0121, which holds all of these, passed its coverage step (README, CI time), and its figures are not in the tables below. The logic of ``ojv_agu.v`` has since moved unchanged into ``ojv_agu_link.v``, so the points of the ``ojv_agu.v`` row below now fall in that file.
 
 .. list-table::
    :header-rows: 1

@@ -604,7 +604,7 @@ Equivalence of the module splits
 
 Several modules were split, or had part of their logic moved into a new module, without a change of logic. We check each such change with eqy, with the RTL before the change as gold and the RTL after it as gate, at the product parameters. Both designs are flattened at the boundary of the unit, so a moved register keeps its name below the instance it moved into, and each configuration maps those names back to the gold names. Every register of the gold design is matched to one of the gate design. eqy cuts both designs at the matched nets and proves each partition with its ``sat`` strategy, temporal induction of up to 5 steps. A proved partition holds from every state, so a run that proves every partition shows the two designs equivalent without a bound.
 
-``make eqy-splits`` extracts the RTL of the gold commits with ``git archive`` into ``build/eqy/gold/``, then runs the configurations below one at a time, each with two eqy jobs and a 30-minute limit (``EQY_JOBS``, ``EQY_TIME``), and prints the proved partitions of each run. It fails when a run does not prove its designs equivalent, a stopped run included. ``EQY_RUNS`` picks runs by name (``make eqy-splits EQY_RUNS="ord xlat"``). Each run leaves its log in ``build/eqy/<run>.log`` and its work folder, with the trace of any failed partition, in ``build/eqy/<run>/``. The target is not part of ``make ci`` and needs a clone that holds the commits named below. Except for ``xlat_pend``, the gate is the RTL of commit d95127f, which holds every split, which the target extracts too, so a later change of logic in one of these modules does not show up as a difference of its split. The runs in the table below read the same RTL from the work tree of that commit.
+``make eqy-splits`` extracts the RTL of the gold commits with ``git archive`` into ``build/eqy/gold/``, then runs the configurations below one at a time, each with two eqy jobs and a 30-minute limit (``EQY_JOBS``, ``EQY_TIME``), and prints the proved partitions of each run. It fails when a run does not prove its designs equivalent, a stopped run included. ``EQY_RUNS`` picks runs by name (``make eqy-splits EQY_RUNS="ord xlat"``). Each run leaves its log in ``build/eqy/<run>.log`` and its work folder, with the trace of any failed partition, in ``build/eqy/<run>/``. The target is not part of ``make ci`` and needs a clone that holds the commits named below. Except for ``xlat_pend`` and ``agu_link``, the gate is the RTL of commit d95127f, which holds every split, which the target extracts too, so a later change of logic in one of these modules does not show up as a difference of its split. The runs in the table below read the same RTL from the work tree of that commit.
 
 The table gives one run of ``make eqy-splits`` on the 8-core machine, shared with other jobs at a load average near 30.
 
@@ -651,6 +651,11 @@ The table gives one run of ``make eqy-splits`` on the 8-core machine, shared wit
      - 8ba3e49
      - 846 of 846
      - 107 s
+   * - ``agu_link``
+     - pass routing and output muxes of ``ojv_agu`` moved into ``ojv_agu_link`` (``dv/eqy/agu_link.eqy``), gate b5de7b2
+     - 9aca61d, ``ojv_agu.v`` only
+     - 106 of 106
+     - 41 s
    * - ``wtrk_tick``
      - tick counter of ``ojv_st_wtrk`` moved into ``ojv_wdog_tick`` (``formal/eqy/ojv_st_wtrk_tick.eqy``)
      - 8ba3e49
@@ -670,6 +675,8 @@ Earlier runs of most of these did not finish or left partitions unproved. The co
 - ``xlat_pend`` had no configuration in the repository, and a run of an earlier one left 75 of 1,333 partitions unproved. The queue payloads are now mapped to flops on both sides, because the kill reads every entry and the two designs list those read ports in a different order, which eqy pairs by position. The head tag, kind and check entry reach the kill of the head through outputs (``ld_tag``, ``chk_rsp_ent`` and others) that are cut points of their own, so a partition could give them values that the payload does not hold. ``amend`` gives every partition that reads them their definition from the payload.
 - ``st_cap`` left the bits 2 and 3 of the loop index ``i`` unproved (286 of 288). No logic reads ``i``, and its value after the last loop differs because the loops now sit in three modules, so it is not compared.
 - ``rtrk_tick`` is new. The old counter has 16 bits and the new one 14, so eqy cuts neither and proves the tick and the low 14 bits by induction within one partition. The top two bits of the old counter are zero one cycle after any state, because the count rises only while it is below a quarter of the 16-bit limit.
+
+``agu_link`` is not flattened whole. Its gold and gate read the other parts of the AGU (``ojv_agu_contig``, ``ojv_agu_elem``, ``ojv_agu_coal``, ``ojv_agu_lfill``, ``ojv_agu_elem_rest`` and ``ojv_agu_porta``) from the gate commit as black boxes, and only ``u_link`` is flattened in the gate. Each design is then about a hundred cells of ``ojv_agu``'s own logic and the six instances, and eqy compares the nets that feed every input of a part as well as the ports, so a part connected to the wrong net fails the proof. Control runs on copies of the gate with ``ps_check`` or the restore's start condition changed, or with a pass input of ``u_elem`` connected to another net, each found the partition not equivalent. A copy whose element-engine grant was tied straight to the arbiter's grant stopped with an error instead, because its partition then reached into ``u_porta``, which has no model, and the run fails either way. The ``agu_link`` row of the table above is a run on the same machine at a load average near 25, beside simulation jobs.
 
 ``wtrk_tick`` had proved 167 of 186 partitions when one of its processes was killed. Its configuration is unchanged.
 

@@ -322,11 +322,11 @@ The table below gives the result of every row with all eight units listed, from 
      - test watchdog (no completion for 20,000 cycles)
    * - M37
      - agu
-     - ``ojv_agu.v:534``
+     - ``ojv_agu_link.v:246``
      - control
      - ``unit:agu``
      - killed
-     - assertion at ``ojv_agu_chk.sv:229``
+     - assertion ``a_done_at_last`` in ``ojv_agu_chk.sv``
    * - M39
      - agu
      - ``ojv_agu_elem_setup.v:297``
@@ -423,6 +423,8 @@ The store-slot change and later the slot lookup of list lines moved the lines of
 ``M13`` (``rtl/ojv_xlat.v``, reset value of ``line_tail_reg``) and ``M15`` (``rtl/ojv_xlat.v``, reset value of ``chk_live_reg``) left the table when the pending-translation logic of the line queue and the check queue moved into ``rtl/ojv_xlat_pend.v``, which both queues now instantiate. Neither register exists in ``ojv_xlat.v`` any more, so both lines are gone. The same change and the load page-check change before it moved the lines of ``M05`` to ``M12``, ``M14`` and ``M16`` with their text unchanged, so only their line numbers were updated. The new file has no row yet; ``draw.py --add`` can add rows for it.
 
 The split of ``ojv_xlat``, ``ojv_st_cap`` and ``ojv_agu_contig`` into smaller modules moved the lines of seven rows: ``M14`` to ``ojv_xlat_check.v``, ``M16`` and ``M33`` to ``ojv_xlat_rel.v``, ``M25`` to ``M27`` to ``ojv_st_cap_data.v`` and ``M34`` to ``ojv_agu_contig_image.v``. Their file and line were updated. The formatter realigned the short register blocks of the new files, so the old and new text of ``M14`` and ``M33`` lost the padding before ``<=``, and only that spacing was updated. After the move the old text of all 31 rows was found on its named line, and the moved rows were run again in the ``make mutants`` step given under Results.
+
+Moving the pass routing and the output muxes of ``ojv_agu`` into ``ojv_agu_link`` moved ``M37`` to ``rtl/ojv_agu_link.v`` line 246 with its text unchanged. Run again alone (``MUTANT_ROWS="M37"``), it is killed by the assertion ``a_done_at_last`` in ``ojv_agu_chk.sv``, in the same cycle as on the RTL before the move.
 
 SECDED on the reassembly buffer and the read watchdog moved the lines of ``M17`` to ``M24`` and ``M31`` in ``rtl/ojv_rtrk.v`` and ``rtl/ojv_wb.v``, and carrying the element size of contiguous load lines to ``wb`` moved ``M09`` to ``M12``, ``M14``, ``M16``, ``M33`` and ``M34``. Only their line numbers were updated, and for ``M31`` the spacing of its old and new text, which the formatter realigned. ``M31`` stays equivalent for the same reason, with the line in stage 2 now loaded from the decode stage.
 

@@ -6,10 +6,10 @@ EQY_TIME ?= 1800
 EQY_DIR := $(BUILD)/eqy
 
 # Commits whose RTL the configurations read, extracted with git. The gate of
-# every split but xlat_pend is the RTL of d95127f, the first release with all
-# the splits, so later logic changes to these modules do not show up here as
-# differences of the split.
-EQY_COMMITS := 8ba3e49 eb64a99 219149e d95127f
+# every split but xlat_pend and agu_link is the RTL of d95127f, the first
+# release with all the splits, so later logic changes to these modules do not
+# show up here as differences of the split.
+EQY_COMMITS := 8ba3e49 eb64a99 219149e d95127f 9aca61d b5de7b2
 
 # Run name and configuration
 EQY_CONFIGS := \
@@ -20,6 +20,7 @@ EQY_CONFIGS := \
 	st_cap:dv/eqy/st_cap.eqy \
 	agu_contig:dv/eqy/agu_contig.eqy \
 	agu_elem_pipe:dv/eqy/agu_elem_pipe.eqy \
+	agu_link:dv/eqy/agu_link.eqy \
 	wtrk_tick:formal/eqy/ojv_st_wtrk_tick.eqy \
 	rtrk_tick:formal/eqy/ojv_rtrk_tick.eqy
 
