@@ -52,6 +52,13 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY_LB_ADDON = 0.10
 
-# Hold repair in CTS and global route may insert as many buffers as there are instances
+# Timing repair in CTS and global route: hold with the delay buffers, and
+# no cap on the number of buffers (hold_repair.tcl)
 export PRE_CTS_TCL          = $(SYNTH_COPY_DIR)/hold_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(SYNTH_COPY_DIR)/hold_repair.tcl
+
+# Both repairs aim 20 ps past zero slack. They run on estimated parasitics,
+# and the routed clock tree and wires moved slack by up to 10 ps of setup
+# (agu_coal) and 13 ps of hold (st) after the last repair.
+export SETUP_SLACK_MARGIN = 20
+export HOLD_SLACK_MARGIN  = 20

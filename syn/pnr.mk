@@ -11,7 +11,19 @@ PNR_TIMEOUT ?= 14400
 
 .PHONY: pnr $(addprefix pnr-,$(PNR_RUNS))
 
-pnr: $(addprefix pnr-,$(PNR_RUNS))
+# Every run goes ahead even when an earlier one fails, and the target fails
+# at the end if any run did not pass its check
+pnr:
+	@failed=""; \
+	for run in $(PNR_RUNS); do \
+	  $(MAKE) --no-print-directory pnr-$$run || failed="$$failed $$run"; \
+	done; \
+	echo "pnr: results"; \
+	for run in $(PNR_RUNS); do \
+	  cat $(PNR_DIR)/$$run/check.log 2>/dev/null || echo "pnr $$run: FAIL no check result"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr: FAIL$$failed"; exit 1; fi; \
+	echo "pnr: PASS, $(words $(PNR_RUNS)) runs"
 
 # One run: its own copy of the sources, config and scripts under build/pnr/RUN
 $(addprefix pnr-,$(PNR_RUNS)): pnr-%:
@@ -32,4 +44,5 @@ $(addprefix pnr-,$(PNR_RUNS)): pnr-%:
 	  run RUN_SCRIPT=$(CURDIR)/$(PNR_DIR)/$*/pnr_report.tcl RUN_LOG_NAME_STEM=pnr_report
 	python3 syn/pnr_check.py $* \
 	  $$(ls -d $(PNR_DIR)/$*/flow/reports/asap7/*/base) \
-	  $$(ls -d $(PNR_DIR)/$*/flow/logs/asap7/*/base)
+	  $$(ls -d $(PNR_DIR)/$*/flow/logs/asap7/*/base) > $(PNR_DIR)/$*/check.log; \
+	  status=$$?; cat $(PNR_DIR)/$*/check.log; exit $$status
