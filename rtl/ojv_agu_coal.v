@@ -569,7 +569,11 @@ module ojv_agu_coal #(
     out_line_reg   <= out_line_next;
     out_bmask_reg  <= out_bmask_next;
     out_pcs_reg    <= out_pcs_next;
-    if (in_fire && !beat_load) begin
+
+    // The skid takes every accepted beat and is read only while its valid is
+    // set. Loading it only when the beat register is busy put the whole
+    // placement decision on the enable of 400 flops.
+    if (in_fire) begin
       skid_pend_reg <= ps_pvalid;
       skid_last_reg <= ps_last;
       skid_hdr_reg  <= ps_hdr;

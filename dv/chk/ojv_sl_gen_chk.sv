@@ -257,7 +257,7 @@ bind ojv_lsu ojv_sl_gen_chk #(
     .ps_last            (u_agu.ps_last),
     .coal_beat_load     (u_agu.u_coal.beat_load),
     .coal_beat_from_skid(u_agu.u_coal.skid_valid_reg & ~u_agu.u_coal.skid_killed),
-    .coal_skid_load     (u_agu.u_coal.in_fire & ~u_agu.u_coal.beat_load),
+    .coal_skid_load     (u_agu.u_coal.in_fire),
     .coal_open          (u_agu.u_coal.opened | u_agu.u_coal.end_alloc),
     .coal_tail          (u_agu.u_coal.tail_reg[2:0]),
     .coal_pop           (u_agu.u_coal.pop),
