@@ -33,7 +33,7 @@ $(addprefix pnr-,$(PNR_RUNS)): pnr-%:
 	mkdir -p $(PNR_DIR)/$*/src/rtl
 	cp rtl/*.f $(PNR_DIR)/$*/src/
 	cp rtl/*.v rtl/*.vh $(PNR_DIR)/$*/src/rtl/
-	cp syn/config.mk syn/constraints.sdc syn/hold_repair.tcl syn/pnr_report.tcl syn/pnr_check.py $(PNR_DIR)/$*/
+	cp syn/config.mk syn/constraints.sdc syn/hold_repair.tcl syn/macro_grid.tcl syn/pnr_report.tcl syn/pnr_check.py $(PNR_DIR)/$*/
 	cp syn/pnr/$*.mk $(PNR_DIR)/$*/run.mk
 	cd $(PNR_DIR)/$* && timeout $(PNR_TIMEOUT) $(MAKE) --no-print-directory \
 	  -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/$(PNR_DIR)/$*/run.mk \
