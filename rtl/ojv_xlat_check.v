@@ -78,6 +78,7 @@ module ojv_xlat_check #(
   wire                     chk_head_wait;
   wire    [           1:0] chk_head_status;
   wire    [`OJV_PPN_W-1:0] chk_head_ppn;
+  wire                     chk_head_held;
   wire                     chk_head_live;
   wire                     chk_pop;
   reg     [ CHK_DEPTH-1:0] chk_kill;
@@ -138,13 +139,14 @@ module ojv_xlat_check #(
       .tail       (chk_tail),
       .full       (full),
       .head_valid (head_valid),
-      .head_live  (chk_head_live),
+      .head_held  (chk_head_held),
       .head_wait  (chk_head_wait),
       .head_status(chk_head_status),
       .head_ppn   (chk_head_ppn),
       .waiters    (waiters)
   );
 
+  assign chk_head_live = chk_head_held && !chk_kill[chk_head];
   assign chk_rsp_valid = chk_head_live && !chk_head_wait;
   assign chk_pop = (head_valid && !chk_head_live) || chk_rsp_valid;
 

@@ -36,7 +36,7 @@ module ojv_xlat_pend #(
     output wire [$clog2(DEPTH)-1:0] tail,
     output wire                     full,
     output wire                     head_valid,
-    output wire                     head_live,
+    output wire                     head_held,
     output wire                     head_wait,
     output wire [              1:0] head_status,
     output wire [   `OJV_PPN_W-1:0] head_ppn,
@@ -147,7 +147,8 @@ module ojv_xlat_pend #(
   assign tail        = tail_reg;
   assign full        = (count_reg == DEPTH[CNT_W-1:0]);
   assign head_valid  = (count_reg != {CNT_W{1'b0}});
-  assign head_live   = head_valid && live_reg[head_reg] && !kill_items[head_reg];
+  // The head before this cycle's kill, which the owner applies to it
+  assign head_held   = head_valid && live_reg[head_reg];
   assign head_wait   = wait_reg[head_reg];
   assign head_status = status_reg[head_reg];
   assign head_ppn    = ppn_reg[head_reg];

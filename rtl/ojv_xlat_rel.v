@@ -181,6 +181,7 @@ module ojv_xlat_rel #(
   // Pass fault state
   reg                        fault_valid_reg;
   reg                        fault_valid_next;
+  wire                       fault_live;
   reg     [  `OJV_TAG_W-1:0] fault_tag_reg;
   reg     [  `OJV_TAG_W-1:0] fault_tag_next;
   reg     [ `OJV_ELEM_W-1:0] fault_elem_reg;
@@ -208,7 +209,8 @@ module ojv_xlat_rel #(
   wire                       head_check;
   wire    [  `OJV_VPN_W-1:0] head_vpn;
   wire    [`OJV_CAUSE_W-1:0] head_store_cause;
-  wire                       head_live;
+  wire                       head_held;
+  wire                       head_kill;
   wire                       head_drop;
   wire                       head_ready;
   wire                       head_fault;
@@ -288,7 +290,7 @@ module ojv_xlat_rel #(
       .tail       (line_tail),
       .full       (full),
       .head_valid (head_valid),
-      .head_live  (head_live),
+      .head_held  (head_held),
       .head_wait  (line_head_wait),
       .head_status(line_head_status),
       .head_ppn   (line_head_ppn),
@@ -310,6 +312,9 @@ module ojv_xlat_rel #(
       `OJV_CAUSE_STORE_ACCESS : `OJV_CAUSE_STORE_PAGE;
   assign head_line_full = {line_head_ppn, line_lidx_mem[line_head]};
   assign head_line = head_line_full[LINE_W-1:0];
+  assign head_kill = kill_valid && (head_is_load ? kill_mask[head_tag] :
+      (head_check && kill_ent[line_ent_mem[line_head]]));
+  assign fault_live = fault_valid_reg && !(kill_valid && kill_mask[fault_tag_reg]);
 
   // Release
   // A faulting load line or check-pass line ends forwarding for its pass:
@@ -329,14 +334,14 @@ module ojv_xlat_rel #(
     end_err          = 1'b0;
     end_elem         = fault_elem_reg;
     end_cause        = fault_cause_reg;
-    fault_valid_next = fault_valid_reg && !(kill_valid && kill_mask[fault_tag_reg]);
+    fault_valid_next = fault_live;
     fault_tag_next   = fault_tag_reg;
     fault_elem_next  = fault_elem_reg;
     fault_cause_next = fault_cause_reg;
 
-    if (head_valid && !head_live) begin
+    if (head_valid && !head_held) begin
       line_pop = 1'b1;
-    end else if (head_live && head_drop) begin
+    end else if (head_held && head_drop) begin
       line_pop = 1'b1;
       if (head_last) begin
         end_pulse        = !head_check;
@@ -345,7 +350,7 @@ module ojv_xlat_rel #(
         pchk_err         = head_check;
         fault_valid_next = 1'b0;
       end
-    end else if (head_live) begin
+    end else if (head_held) begin
       case (head_kind)
         `OJV_ITEM_LOAD: begin
           if (head_ready && !head_fault) begin
@@ -407,6 +412,24 @@ module ojv_xlat_rel #(
           end
         end
       endcase
+    end
+
+    // A kill of the head in this cycle pops it and clears every valid and
+    // fault update above. We apply it last to keep the kill off the byte mask
+    // and fault fields, which may then be nonzero while their valid is low.
+    if (head_held && head_kill) begin
+      line_pop         = 1'b1;
+      pg_wr_en         = 1'b0;
+      pchk_pulse       = 1'b0;
+      pg_release       = 1'b0;
+      ld_offer         = 1'b0;
+      sl_offer         = 1'b0;
+      abort_pulse      = 1'b0;
+      end_pulse        = 1'b0;
+      fault_valid_next = fault_live;
+      fault_tag_next   = fault_tag_reg;
+      fault_elem_next  = fault_elem_reg;
+      fault_cause_next = fault_cause_reg;
     end
   end
 
