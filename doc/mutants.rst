@@ -189,14 +189,14 @@ The table below gives the result of every row with all eight units listed, from 
      - eqy, ``M12.eqy``
    * - M14
      - xlat
-     - ``ojv_xlat_check.v:154``
+     - ``ojv_xlat_check.v:156``
      - control
      - ``top:us_load 1``
      - killed
      - assertion ``a_chk_rsp_pending``
    * - M16
      - xlat
-     - ``ojv_xlat_rel.v:325``
+     - ``ojv_xlat_rel.v:330``
      - data
      - ``top:us_store 1``
      - killed
@@ -294,7 +294,7 @@ The table below gives the result of every row with all eight units listed, from 
      - equivalent, reason in the table
    * - M33
      - xlat
-     - ``ojv_xlat_rel.v:437``
+     - ``ojv_xlat_rel.v:460``
      - control
      - ``top:fence 1``
      - killed
@@ -422,7 +422,7 @@ The store-slot change and later the slot lookup of list lines moved the lines of
 
 ``M13`` (``rtl/ojv_xlat.v``, reset value of ``line_tail_reg``) and ``M15`` (``rtl/ojv_xlat.v``, reset value of ``chk_live_reg``) left the table when the pending-translation logic of the line queue and the check queue moved into ``rtl/ojv_xlat_pend.v``, which both queues now instantiate. Neither register exists in ``ojv_xlat.v`` any more, so both lines are gone. The same change and the load page-check change before it moved the lines of ``M05`` to ``M12``, ``M14`` and ``M16`` with their text unchanged, so only their line numbers were updated. The new file has no row yet; ``draw.py --add`` can add rows for it.
 
-The split of ``ojv_xlat``, ``ojv_st_cap`` and ``ojv_agu_contig`` into smaller modules moved the lines of seven rows: ``M14`` to ``ojv_xlat_check.v``, ``M16`` and ``M33`` to ``ojv_xlat_rel.v``, ``M25`` to ``M27`` to ``ojv_st_cap_data.v`` and ``M34`` to ``ojv_agu_contig_image.v``. Their file and line were updated. The formatter realigned the short register blocks of the new files, so the old and new text of ``M14`` and ``M33`` lost the padding before ``<=``, and only that spacing was updated. After the move the old text of all 31 rows was found on its named line, and the moved rows were run again in the ``make mutants`` step given under Results.
+The split of ``ojv_xlat``, ``ojv_st_cap`` and ``ojv_agu_contig`` into smaller modules moved the lines of seven rows: ``M14`` to ``ojv_xlat_check.v``, ``M16`` and ``M33`` to ``ojv_xlat_rel.v``, ``M25`` to ``M27`` to ``ojv_st_cap_data.v`` and ``M34`` to ``ojv_agu_contig_image.v``. Their file and line were updated. The formatter realigned the short register blocks of the new files, so the old and new text of ``M14`` and ``M33`` lost the padding before ``<=``, and only that spacing was updated. After the move the old text of all 31 rows was found on its named line, and the moved rows were run again in the ``make mutants`` step given under Results. The change of the kill path in ``ojv_xlat_rel`` moved ``M14`` to line 156, ``M16`` to line 330 and ``M33`` to line 460 with their text unchanged, and the three rows were run again and killed by the same checks as before (``a_chk_rsp_pending``, ``a_valid_in_reset`` and the ``fence 1`` watchdog).
 
 Moving the pass routing and the output muxes of ``ojv_agu`` into ``ojv_agu_link`` moved ``M37`` to ``rtl/ojv_agu_link.v`` line 246 with its text unchanged. Run again alone (``MUTANT_ROWS="M37"``), it is killed by the assertion ``a_done_at_last`` in ``ojv_agu_chk.sv``, in the same cycle as on the RTL before the move.
 

@@ -136,7 +136,7 @@ The synthesized netlist has no placement and therefore no wire load, and its res
 Results
 -------
 
-``make synth`` was run ten times. The ninth, on the RTL of the eighth, gave the same cells, area and slacks in 54 minutes at a peak of 4.9 GB, so the table leaves it out. The tenth ran on the RTL of this release (commit 2f6b37f), in which ``ojv_disp`` also looks up a kill among the op accepted in the kill cycle, in 49 minutes at a peak of 5.0 GB beside one layout run and four simulation jobs. The first three ran on the RTL before the element engine landed: first as the flow was set up, then after each of two changes to the kill filter of the completion output. The fourth ran on the RTL with the element engine, the coalescer and the list fills, before the list-store logic of ``ojv_ord``, ``ojv_xlat`` and the page list landed. The fifth ran on the RTL with the list-store logic, and a sixth run of that same RTL gave the same figures. The seventh ran on the RTL of commit cfdcca2, with SECDED on the three arrays, both watchdogs and the complete register map, before commit 6037081 added a compare with zero to the index read-ahead limit of ``ojv_agu_elem_walk``. The eighth ran on the RTL of commit 4f2c47e, which removed the two paths from an input to an output, split five modules and changed the identification register. Earlier runs of this RTL did not finish, because they were stopped by the kernel for lack of memory or to free the machine. The first three took 14 to 19 minutes, the fourth to sixth about 35 minutes each and the seventh about 50 minutes on a loaded machine, most of it in ABC. The eighth took 98 minutes on a machine with a load average above 20 (88 minutes in the Yosys step, most of it in ABC, and 9 minutes for the report), and Yosys peaked at 4.9 GB.
+``make synth`` was run eleven times. The ninth, on the RTL of the eighth, gave the same cells, area and slacks in 54 minutes at a peak of 4.9 GB, so the table leaves it out. The tenth ran on the RTL of commit 2f6b37f, in which ``ojv_disp`` also looks up a kill among the op accepted in the kill cycle, in 49 minutes at a peak of 5.0 GB beside one layout run and four simulation jobs. The eleventh ran on the RTL of this release (commit 3352fee), with the coalescer's skid change, the kill path change of ``ojv_xlat_rel`` and the AGU's own logic moved into ``ojv_agu_link`` (Layout), in 50 minutes at a peak of 4.9 GB beside layout runs and a simulation soak. The first three ran on the RTL before the element engine landed: first as the flow was set up, then after each of two changes to the kill filter of the completion output. The fourth ran on the RTL with the element engine, the coalescer and the list fills, before the list-store logic of ``ojv_ord``, ``ojv_xlat`` and the page list landed. The fifth ran on the RTL with the list-store logic, and a sixth run of that same RTL gave the same figures. The seventh ran on the RTL of commit cfdcca2, with SECDED on the three arrays, both watchdogs and the complete register map, before commit 6037081 added a compare with zero to the index read-ahead limit of ``ojv_agu_elem_walk``. The eighth ran on the RTL of commit 4f2c47e, which removed the two paths from an input to an output, split five modules and changed the identification register. Earlier runs of this RTL did not finish, because they were stopped by the kernel for lack of memory or to free the machine. The first three took 14 to 19 minutes, the fourth to sixth about 35 minutes each and the seventh about 50 minutes on a loaded machine, most of it in ABC. The eighth took 98 minutes on a machine with a load average above 20 (88 minutes in the Yosys step, most of it in ABC, and 9 minutes for the report), and Yosys peaked at 4.9 GB.
 
 .. list-table::
    :header-rows: 1
@@ -149,7 +149,8 @@ Results
      - With list stores
      - cfdcca2
      - 4f2c47e
-     - This release (2f6b37f)
+     - 2f6b37f
+     - This release (3352fee)
    * - Cells, macros included
      - 223,336
      - 226,282
@@ -159,12 +160,14 @@ Results
      - 515,172
      - 513,439
      - 514,946
+     - 513,629
    * - Macros (``fakeregfile_64x64``)
      - 26
      - 26
      - 26
      - 29
      - 29 and 8 ``fakeregfile_128x64``
+     - 33 and 8 ``fakeregfile_128x64``
      - 33 and 8 ``fakeregfile_128x64``
      - 33 and 8 ``fakeregfile_128x64``
      - 33 and 8 ``fakeregfile_128x64``
@@ -177,6 +180,7 @@ Results
      - 74,851 µm²
      - 74,675 µm²
      - 74,681 µm²
+     - 74,713 µm²
    * - WNS at WC
      - -197.9 ps
      - -105.9 ps
@@ -186,10 +190,12 @@ Results
      - 0 (worst slack +74.7 ps)
      - 0 (worst slack +98.1 ps)
      - 0 (worst slack +11.6 ps)
+     - 0 (worst slack +125.1 ps)
    * - TNS at WC
      - -197.9 ps
      - -4,783.9 ps
      - -1.3 ps
+     - 0
      - 0
      - 0
      - 0
@@ -204,6 +210,7 @@ Results
      - 0
      - 0
      - 0
+     - 0
    * - Worst slack of paths from ``rst_n`` at WC
      - +262.3 ps
      - +147.3 ps
@@ -213,6 +220,7 @@ Results
      - +154.0 ps
      - +34.3 ps
      - +182.5 ps
+     - +126.6 ps
    * - Worst register-to-register slack at WC
      - +647.3 ps
      - +515.5 ps
@@ -222,6 +230,7 @@ Results
      - +110.6 ps
      - +98.1 ps
      - +11.6 ps
+     - +125.1 ps
    * - Max slew / max capacitance violations
      - 88 / 3
      - 91 / 3
@@ -231,12 +240,13 @@ Results
      - 156 / 4
      - 266 / 5
      - 158 / 4
+     - 259 / 2
 
 In the first run the one failing path ran from the kill port to the completion port within the same cycle. ``ojv_disp`` selected the killed tag's sequence number (64 to 1), formed 64 sequence distances into a kill mask, and ``ojv_cpl_arb`` selected the output tag's bit of that mask (64 to 1) to gate ``m_cpl_valid``. The interface then required that no completion is seen in the cycle of its kill, so the gate stayed combinational until the interface changed (review row L6).
 
 The first change registers, for the completion picked into the output register, the set of held tags at or before it in dispatch order, so the output gate is one lookup of that set by ``s_kill_tag``. That moved the failure to the set itself, because the pick still depended on the kill of the same cycle through the offer filter. The second change filters offers by the registered kill only; an offer granted in the cycle of its kill reaches the output register and is suppressed there one cycle later (review row L5). After it, the kill port reaches only the output gate and the registered kill mask. The path from ``s_kill_tag`` to ``m_cpl_valid`` (a 64-to-1 select and one gate, in the 940 ps that the SDC leaves for a path from an input to an output) failed by 1.3 ps in the third run and passed in the fourth, with the same RTL on that path, so its margin is within what ABC's mapping moves from run to run.
 
-In the fourth run the worst paths run from the op record of an ``ojv_ord`` entry into the slot registers of the coalescer (``u_agu.u_coal.slot_pcs_reg``) with +36.8 ps, and the reset fan-out has +13.5 ps. In the fifth run, on the RTL with the list-store logic and the page list of 1,024 entries in eight 128-word tiles, no endpoint fails: the worst paths run from the op record of an ``ojv_ord`` entry to the port-A register output ``m_vrfa_reg`` (+116.4 ps) and into the coalescer's slots (+152.5 ps), and the reset fan-out has +228.1 ps. The mapping moves these figures from run to run by tens of picoseconds, as the kill path shows. In the seventh run, with 576-bit arrays and the SECDED encoders and decoders, the worst endpoint is the kill path from ``s_kill_tag`` to ``m_cpl_valid`` (+74.7 ps), the worst register-to-register paths run from the registered kill mask of ``ojv_disp`` into the coalescer's slots (+110.6 ps), and the reset fan-out has +154.0 ps. The reassembly buffer, the data slots and the operand images take nine 64x64 tiles each and the read descriptors six, so the design has 33 ``fakeregfile_64x64`` and 8 ``fakeregfile_128x64``. In the eighth run, on the RTL of this release, no endpoint fails and the summary lists no path from an input to an output, so the port-to-port check of ``make synth`` passes on the full netlist. The five worst endpoints, which are also the worst register-to-register paths, run from the registered kill mask of ``ojv_disp`` into the coalescer's slots (``u_agu.u_coal.slot_pcs_reg``) with +98.1 ps. The reset fan-out has only +34.3 ps, the smallest margin it has had since the fourth run, and is still left to layout, where the reset tree is buffered. In the tenth run, on the RTL of this release, no endpoint fails and no path runs from an input to an output. The five worst endpoints run from the op record of an ``ojv_ord`` entry into the coalescer's slots with +11.6 ps, and the reset fan-out has +182.5 ps. The change of ``ojv_disp`` is on neither path, and no path through its kill lookup is among the five worst. All these figures will shrink in layout, because the netlist has no wire parasitics yet and its high-fanout nets are buffered only by ABC.
+In the fourth run the worst paths run from the op record of an ``ojv_ord`` entry into the slot registers of the coalescer (``u_agu.u_coal.slot_pcs_reg``) with +36.8 ps, and the reset fan-out has +13.5 ps. In the fifth run, on the RTL with the list-store logic and the page list of 1,024 entries in eight 128-word tiles, no endpoint fails: the worst paths run from the op record of an ``ojv_ord`` entry to the port-A register output ``m_vrfa_reg`` (+116.4 ps) and into the coalescer's slots (+152.5 ps), and the reset fan-out has +228.1 ps. The mapping moves these figures from run to run by tens of picoseconds, as the kill path shows. In the seventh run, with 576-bit arrays and the SECDED encoders and decoders, the worst endpoint is the kill path from ``s_kill_tag`` to ``m_cpl_valid`` (+74.7 ps), the worst register-to-register paths run from the registered kill mask of ``ojv_disp`` into the coalescer's slots (+110.6 ps), and the reset fan-out has +154.0 ps. The reassembly buffer, the data slots and the operand images take nine 64x64 tiles each and the read descriptors six, so the design has 33 ``fakeregfile_64x64`` and 8 ``fakeregfile_128x64``. In the eighth run, on the RTL of this release, no endpoint fails and the summary lists no path from an input to an output, so the port-to-port check of ``make synth`` passes on the full netlist. The five worst endpoints, which are also the worst register-to-register paths, run from the registered kill mask of ``ojv_disp`` into the coalescer's slots (``u_agu.u_coal.slot_pcs_reg``) with +98.1 ps. The reset fan-out has only +34.3 ps, the smallest margin it has had since the fourth run, and is still left to layout, where the reset tree is buffered. In the tenth run, on the RTL of 2f6b37f, no endpoint fails and no path runs from an input to an output. The five worst endpoints run from the op record of an ``ojv_ord`` entry into the coalescer's slots with +11.6 ps, and the reset fan-out has +182.5 ps. The change of ``ojv_disp`` is on neither path, and no path through its kill lookup is among the five worst. All these figures will shrink in layout, because the netlist has no wire parasitics yet and its high-fanout nets are buffered only by ABC. In the eleventh run, on the RTL of this release, no endpoint fails and no path runs from an input to an output. The five worst endpoints again run from the op record of an ``ojv_ord`` entry into the coalescer's slots, now with +125.1 ps, and the reset fan-out has +126.6 ps. None of the changes is on those paths, so the gain over the tenth run is again the spread of the mapping.
 
 Netlist simulation
 ------------------
@@ -375,7 +385,7 @@ The cell models were tried in Icarus Verilog 13 on a small netlist of a ``DFFHQN
 Results
 ~~~~~~~
 
-``make netlist`` was run on the netlist of the tenth ``make synth`` run (RTL of commit 2f6b37f, 514,946 cells), beside simulation jobs on the 8-core machine. Its figures come from a second run under ``/usr/bin/time``, which gave the same results as the first. The earlier netlists of the eighth and ninth runs (RTL of 4f2c47e) passed both steps as well. The progress lines of the netlist run show the same counts of completions, ARs and AWs at every 100 cycles as the RTL run.
+``make netlist`` was run on the netlist of the eleventh ``make synth`` run (RTL of this release, commit 3352fee, 513,629 cells), under ``/usr/bin/time`` beside a layout run on the 8-core machine. It passed both steps in 4 min 39 s at a peak of 5.1 GB, with the same results as on the tenth run's netlist: the 16 control outputs known in each of the 64 cycles after reset, the 16 ops completed in 408 cycles with 21 ARs and 11 AWs, and the ``+corrupt`` run failing at cycle 28. The table below gives the step times of the tenth run's netlist (RTL of commit 2f6b37f, 514,946 cells), from a second run under ``/usr/bin/time`` that gave the same results as the first. The earlier netlists of the eighth and ninth runs (RTL of 4f2c47e) passed both steps as well. The progress lines of the netlist run show the same counts of completions, ARs and AWs at every 100 cycles as the RTL run.
 
 .. list-table::
    :header-rows: 1
@@ -398,12 +408,12 @@ A copy of the reset testbench that also printed data outputs showed that the net
 Layout size
 -----------
 
-The full design has 513,439 cells, well past the 40,000 at which a layout is still run whole. The layout runs were therefore made unit by unit from this configuration and SDC, with ``wb`` and ``st`` at reduced size, and not every unit has been run (Layout, below).
+The full design has 513,629 cells, well past the 40,000 at which a layout is still run whole. The layout is therefore made unit by unit from this configuration and SDC, with ``wb``, ``st`` and the AGU's element engine at reduced size (Layout, below).
 
 Layout
 ------
 
-At about 515,000 cells the full-size block is far past the 40,000 cells that one layout run should take, and a reduced-size build of the whole block is no help: at VLEN 128 with four read IDs, four write-tracker entries and eight store slots it still synthesizes to 278,409 cells, because the address side, the op table and the tag tables do not scale with VLEN. So ``make pnr`` lays the block out unit by unit. Each run is a file ``syn/pnr/RUN.mk`` that sets the design name (``OJV_DESIGN``) and, where the unit is too large at full size, its parameters (``OJV_PARAMS``), and then reads ``syn/config.mk``. Every run uses the same sources (``rtl/ojv_lsu_syn.f``), the same flow settings and the same SDC, so each unit's ports get the same 30% input and output delays as the block's ports. That is stricter than the real neighbourhood of most unit ports, which see another unit's flops and a short wire.
+At about 515,000 cells the full-size block is far past the 40,000 cells that one layout run should take, and a reduced-size build of the whole block is no help: at VLEN 128 with four read IDs, four write-tracker entries and eight store slots it still synthesizes to 278,409 cells, because the address side, the op table and the tag tables do not scale with VLEN. So ``make pnr`` lays the block out unit by unit. Each run is a file ``syn/pnr/RUN.mk`` that sets the design name (``OJV_DESIGN``) and, where the unit is too large at full size, its parameters (``OJV_PARAMS``), and then reads ``syn/config.mk``. Every run uses the same sources (``rtl/ojv_lsu_syn.f``), the same flow settings and the same SDC, so each unit's ports get the same 30% input and output delays as the block's ports. That is stricter than the real neighbourhood of most unit ports, which see another unit's flops and a short wire. Two runs add a floorplan setting of their own, described below: ``agu_link`` sets its die, and ``rtrk`` places its macros.
 
 A reduced size shrinks only counts and widths (VLEN, read IDs, write-tracker entries) and never a pipeline or datapath stage, so each unit is placed and routed with the structure of the product in at least one run:
 
@@ -416,7 +426,7 @@ A reduced size shrinks only counts and widths (VLEN, read IDs, write-tracker ent
    * - ``disp``, ``ord``, ``xlat``, ``rtrk``, ``regs``
      - the unit
      - product
-   * - ``agu_contig``, ``agu_coal``, ``agu_lfill``, ``agu_elem_rest``, ``agu_porta``
+   * - ``agu_contig``, ``agu_coal``, ``agu_lfill``, ``agu_elem_rest``, ``agu_porta``, ``agu_link``
      - the parts of ``ojv_agu``
      - product
    * - ``agu_elem``
@@ -432,34 +442,49 @@ A reduced size shrinks only counts and widths (VLEN, read IDs, write-tracker ent
      - ``ojv_st``
      - VLEN 128, 8 write-tracker entries
 
-The wiring of ``ojv_agu`` and ``ojv_lsu`` between these parts is in no run. ``make pnr-RUN`` runs one of them, ``make pnr`` all of them one after another. Each run copies the sources, ``syn/config.mk``, the SDC, the hold-repair hook ``syn/hold_repair.tcl`` and the two report scripts into ``build/pnr/RUN`` and calls the flow's ``finish`` target there (synthesis, floorplan with 40% utilization, placement, clock tree, global and detailed routing, fill). ``syn/pnr_report.tcl`` then loads the final database with its parasitics (extracted where the platform has extraction rules, else from the global route, as the flow's own final report does) and writes ``pnr_summary.rpt``: cells and macros without fill and tap cells, area, the number of signal nets and of those without a routed wire, and the worst setup and hold slack with their TNS at WC and at BC. ``syn/pnr_check.py`` reads that summary and the detailed router's log. It fails when the summary or the log is missing, when a summary line does not parse or a figure is missing, when a net is unrouted, when the router's last violation count is not 0, or when any worst slack is negative, and it prints the figures on two lines per run.
+``ojv_agu`` holds only its parts and the wires between them, because its own logic (pass routing, check flags, the line-stream, image-read and fill muxes) sits in ``ojv_agu_link``, which has a run of its own. ``ojv_lsu`` holds the wiring between the units and one gate, the AND of the units' idle signals that forms ``s_fence_ready``. That wiring and that gate are in no run.
+
+``make pnr-RUN`` runs one layout. ``make pnr`` runs all of them one after another, goes on when one fails, prints the check result of every run at the end and fails if any run did not pass. Each run copies the sources, ``syn/config.mk``, the SDC, the timing-repair hook ``syn/hold_repair.tcl``, the macro placement script ``syn/macro_grid.tcl`` and the two report scripts into ``build/pnr/RUN`` and calls the flow's ``finish`` target there (synthesis, floorplan with 40% utilization, placement, clock tree, global and detailed routing, fill). ``syn/pnr_report.tcl`` then loads the final database with its parasitics (extracted where the platform has extraction rules, else from the global route, as the flow's own final report does) and writes ``pnr_summary.rpt``: cells and macros without fill and tap cells, area, the number of signal nets and of those without a routed wire, and the worst setup and hold slack with their TNS at WC and at BC. ``syn/pnr_check.py`` reads that summary and the detailed router's log. It fails when the summary or the log is missing, when a summary line does not parse or a figure is missing, when a net is unrouted, when the router's last violation count is not 0, or when any worst slack is negative, and it prints the figures on two lines per run. A run that stops in the flow, or runs past ``PNR_TIMEOUT`` (4 hours), has no check result and fails.
+
+Detailed routing takes most of a run's memory: 6 GB for ``disp`` (2,232 µm² of cells) and 15 GB for ``agu_contig`` (6,513 µm²). A machine with 24 GB therefore routes one of the large units at a time, and ``make pnr`` never runs two.
 
 Hold repair
 ~~~~~~~~~~~
 
-The SDC's 50 ps minimum input delay is well below the insertion delay of a unit's clock tree, so every flop and macro pin fed straight from an input port fails hold after CTS and needs a chain of hold buffers. The flow's ``repair_timing`` inserts hold buffers for at most 20% of the instances (its ``-max_buffer_percent`` default) and then stops with RSZ-0060, which fails the CTS step. That happened in two earlier runs. In ``agu_lfill`` 556 endpoints failed hold by up to 69 ps, most of them ``op_mask`` flops loaded straight from the ports, and CTS stopped after 1,106 buffers. In ``rtrk`` 4,123 endpoints failed by up to 312 ps, at the write-data pins of the descriptor RAM and at input flops, and CTS stopped after 6,359 buffers.
+The SDC's 50 ps minimum input delay is well below the insertion delay of a unit's clock tree (about 390 ps at the slow corner in ``ojv_rtrk``), so every flop and macro pin fed straight from an input port fails hold after CTS and needs 250 to 350 ps of hold buffering. The platform marks every ``xp67`` cell don't-use, which leaves the flow's hold repair only ``BUFx2``, about 13 ps at the fast corner. With it the units with wide inputs filled up with buffer chains: ``rtrk`` needed 18,205 of them and its detailed placement could not place them, ``ord`` took 4,484 and ``disp`` 1,370.
 
-We therefore raise the limit for every ``repair_timing`` of the CTS and global-route steps, first to 50% and then to 100% of the instances. ``syn/hold_repair.tcl`` wraps the flow's ``repair_timing_helper`` so that it adds ``-max_buffer_percent``, and ``syn/config.mk`` names that file as the flow's ``PRE_CTS_TCL`` and ``PRE_GLOBAL_ROUTE_TCL`` hooks (``make synth`` and ``make pnr`` copy it next to the config). The limit only bounds the effort of the repair. The clock, the port delays and the rest of the flow settings stay as they were. With 50%, CTS of ``agu_lfill`` met hold with 1,598 buffers. ``rtrk`` still stopped at 50%: its AXI read data goes from the ports through one input buffer into the write data of the reassembly macros, whose clock arrives about 355 ps after the edge at the slow corner (390 ps at its flops), and after 15,899 buffers hold was still at -71.2 ps. At 100% CTS met hold with 18,205 buffers, but the detailed placement that follows the repair inside the CTS step could not place all of them (DPL-0036), so ``rtrk`` is listed as missed after these two attempts. Registering the read data before the macros would not help, because the input flops need the same chains.
+``syn/hold_repair.tcl`` is the flow's ``PRE_CTS_TCL`` and ``PRE_GLOBAL_ROUTE_TCL`` hook. It wraps the flow's ``repair_timing_helper`` so that each repair runs in two steps: setup with the platform's cell set, then hold with the library's delay buffers (``HB1xp67`` to ``HB4xp67``) allowed for that step alone. The resizer picks its hold buffer by delay per area, which gives ``HB4xp67``, about 34 ps at the fast corner for the area of a ``BUFx4``, twice the delay per area of ``BUFx2``. The hook also lets each repair insert as many buffers as the design has instances, instead of the default 20%, because with the default CTS stopped with RSZ-0060 in ``agu_lfill`` and ``rtrk``. That limit bounds only the repair effort. With the delay buffers ``rtrk`` takes 5,850 hold buffers in CTS, ``ord`` 724, ``agu_lfill`` 576 (1,598 before) and ``disp`` 5.
 
-The runs of ``regs``, ``cpl_arb`` and ``agu_porta`` (RTL d95127f) and of ``ord`` (RTL abfea54) were made before this change. None of them reached the old limit (``regs`` inserted 193 hold buffers, ``ord`` 4,484, ``cpl_arb`` and ``agu_porta`` none), so the new limit would not have changed them. ``disp`` ran again with the 100% limit on the RTL of 2f6b37f and inserted 1,370 hold buffers in CTS (5 in its earlier run on d95127f). Their units' files are the same on this release's RTL (``git diff`` of each unit's files against the commit it ran on is empty), so their results stand.
+``syn/config.mk`` also sets ``SETUP_SLACK_MARGIN`` and ``HOLD_SLACK_MARGIN`` to 20 ps, so that both repairs aim 20 ps past zero slack. They run on estimated parasitics, and in earlier runs the routed design lost up to 10 ps of setup (``agu_coal``) and 13 ps of BC hold (``st``, where the routed clock of a slot macro arrived later than the estimate) after the last repair. The margins only make the repair work harder. The clock, the port delays, the corners and the checks are unchanged.
+
+Floorplans of agu_link and rtrk
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ojv_agu_link`` has 2,848 ports and only a few hundred cells of logic, so at 40% utilization its die perimeter is far too short for the pins (PPL-0024 asked for 274 µm). ``syn/pnr/agu_link.mk`` sets an 80 µm square die with a 2 µm core margin instead of the utilization.
+
+In ``rtrk`` the macro placer put the 15 register-file macros along the die edge, among the 2,149 ports, and detailed placement in CTS could not fit 94 port and hold buffers between them (DPL-0036). ``syn/macro_grid.tcl``, the run's ``MACRO_PLACEMENT_TCL``, places every macro of a run in rows at the centre of the core, in name order, with an 8 µm channel west of each macro, where the register-file macros have all their pins, and one between rows. ``rtrk`` uses two rows of eight. With it, placement, CTS and global routing completed with every buffer placed, but detailed routing stopped at once on nets that it could not route at the west pins of the macros (DRT-0255, Results). The macro positions are aligned to the placement rows and sites, not to the routing tracks of the pins' layer, which is the likely cause.
 
 The kill path of xlat
 ~~~~~~~~~~~~~~~~~~~~~
 
-The first ``xlat`` run, on the RTL of 4f2c47e, failed setup at CTS on paths from the kill port to the release outputs. With placement parasitics the path from ``kill_mask`` to ``sl_bmask`` took 1,123 ps of the 940 ps that the SDC leaves between an input and an output (-182.8 ps), and ``ld_valid``, ``wbe_issue_valid``, ``pchk_valid``, ``wbe_end_valid`` and ``abort_valid`` missed by 28 to 68 ps. CTS's setup repair got no further than -39.6 ps on 83 endpoints, so the run was stopped there. In ``ojv_xlat_rel`` a kill of the head item in the same cycle cleared its ``head_live``, which steered the whole release decision, so the kill went through the tag lookup, the release logic and then the fan-out of the 64-bit byte mask and the fault fields.
+The first ``xlat`` run failed setup at CTS on paths from the kill port to the release outputs. With placement parasitics the path from ``kill_mask`` to ``sl_bmask`` took 1,123 ps of the 940 ps that the SDC leaves between an input and an output (-182.8 ps), and CTS's setup repair got no further than -39.6 ps. In ``ojv_xlat_rel`` a kill of the head item in the same cycle cleared its ``head_live``, which steered the whole release decision, so the kill went through the tag lookup, the release logic and then the fan-out of the 64-bit byte mask and the fault fields.
 
-A change was tried outside this tree, and it is not in it, because it has not run the whole top-level list and its layout did not finish. In it the release decision takes the head as it stood before this cycle's kill (``head_held`` from ``ojv_xlat_pend``), and a kill of the head in the same cycle, looked up from the head's own tag or entry, overrules it afterwards. It pops the head and clears every valid of the release and the fault-state update, which is what the old code did for a killed head. The byte mask and the fault fields no longer depend on the kill, so the fault fields may be nonzero with their valid low in that cycle. The check queue computes its own ``head_live`` from ``head_held`` as before. Yosys (``equiv_make``, ``equiv_simple`` and ``equiv_induct`` on the old and new ``ojv_xlat_rel``, which no make target runs) proved every register and every other output equal. What stayed unproven is the fault state behind the six fault outputs. The 65 top-level runs of the kill, fault, translation and random tests that touch ``xlat`` passed (``dv/run_tests.sh`` with a list of those lines of ``dv/tests/list.txt``), and the whole list was not run. With placement parasitics the kill paths of the second run have at least +175 ps, and CTS's setup repair ended at +2.3 ps on a path from a register to ``pchk_valid``.
+The release decision now takes the head as it stood before this cycle's kill (``head_held`` from ``ojv_xlat_pend``). A kill of the head in the same cycle, looked up from the head's own tag or entry, overrules it afterwards: it pops the head and clears every valid of the release and the fault-state update, which is what the old code did for a killed head. The byte mask and the fault fields no longer depend on the kill, so the fault fields may be nonzero with their valid low in that cycle. The check queue forms its own ``head_live`` from ``head_held``. Yosys (``equiv_make``, ``equiv_simple`` and ``equiv_induct`` of the old and new ``ojv_xlat_rel``, with each data output masked by its valid in a wrapper that no make target runs) proved every register and every output equal, and without the mask every register, every valid and ready and ``sl_bmask`` equal. Of the paths from the kill ports only seven reach an output now, all of them valids, and the ``xlat`` layout passes (Results).
+
+The skid of the coalescer
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The worst path of the earlier ``agu_coal`` runs (-19.0 ps WC setup after routing) ended at the coalescer's skid register, which was loaded only when the beat register could not take the beat, so its enable carried the whole placement decision (hit matrix, take, ``beat_done``). The skid is read only while its valid bit is set, and that bit is set only in a cycle that loads it, so it now loads every accepted beat. After global routing the run had +8.0 ps of WC setup, on paths into the slot registers (``slot_pcs_reg``), but the routed run misses WC setup by 26.8 ps (TNS -3,651.5 ps) on paths from the ``kill_mask`` input port through the kill of the held beat and the placement decision into those registers. The input's 30% delay leaves that logic 1,645 ps, where in the block the kill mask comes from a flop of ``ojv_disp``. Taking the kill of the beat off the placement decision, and applying it to the slots it writes afterwards, as was done in ``xlat``, would be the next attempt; it is not in this tree.
 
 Results
 ~~~~~~~
 
-Every figure below is from ``make pnr-RUN`` and the output of ``syn/pnr_check.py``. Slack is the worst slack, setup / hold, with the parasitics of the final database. Time is the sum of the elapsed times of the flow steps, on a machine shared with other builds. The RTL is the commit whose files of the unit the run read.
+Every figure below is from ``make pnr-RUN`` (or, for a run continued after a stop, the same flow steps and checks in its build folder) and the output of ``syn/pnr_check.py``, with the flow settings of this tree. Slack is the worst slack, setup / hold, with the parasitics of the final database. Time is the sum of the elapsed times of the flow steps, on the 8-core machine shared with other layout runs, ``make synth`` and simulation, so it says little about a run alone. The RTL of each run is that of this tree: the unit's files are the same at commit 3352fee.
 
 .. list-table::
    :header-rows: 1
 
    * - Run
-     - RTL
      - Cells
      - Area
      - WC setup / hold
@@ -468,63 +493,84 @@ Every figure below is from ``make pnr-RUN`` and the output of ``syn/pnr_check.py
      - Time
      - Check
    * - ``make pnr-regs``
-     - d95127f
-     - 3,224
-     - 405.9 µm²
-     - +587.2 / +5.5 ps
-     - +862.9 / +22.1 ps
+     - 3,182
+     - 407.2 µm²
+     - +441.1 / +37.4 ps
+     - +818.5 / +38.2 ps
      - 0 / 0
-     - 31 min
+     - 28 min
      - pass
    * - ``make pnr-cpl_arb``
-     - d95127f
      - 1,016
      - 105.7 µm²
      - +323.8 / +29.0 ps
      - +669.8 / +38.5 ps
      - 0 / 0
-     - 17 min
-     - pass
-   * - ``make pnr-disp``
-     - 2f6b37f
-     - 16,787
-     - 2,262.3 µm²
-     - +19.5 / +47.3 ps
-     - +481.3 / +32.0 ps
-     - 0 / 0
-     - 39 min
+     - 14 min
      - pass
    * - ``make pnr-agu_porta``
-     - d95127f
      - 97
      - 10.3 µm²
      - +701.2 / +31.7 ps
      - +835.4 / +41.6 ps
      - 0 / 0
-     - 9 min
+     - 7 min
      - pass
-   * - ``make pnr-ord``
-     - abfea54
-     - 31,699
-     - 4,422.2 µm²
-     - +80.0 / +101.6 ps
-     - +538.1 / +48.1 ps
+   * - ``make pnr-agu_elem_rest``
+     - 4,190
+     - 550.6 µm²
+     - +268.4 / +32.0 ps
+     - +643.4 / +38.0 ps
      - 0 / 0
-     - 216 min
+     - 49 min
      - pass
    * - ``make pnr-agu_lfill``
-     - 4f2c47e
-     - 6,757
-     - 801.3 µm²
-     - +777.3 / +11.6 ps
-     - +865.0 / +25.6 ps
+     - 5,734
+     - 743.6 µm²
+     - +720.3 / +30.3 ps
+     - +840.4 / +37.6 ps
      - 0 / 0
-     - 107 min
+     - 27 min
+     - pass
+   * - ``make pnr-agu_link``
+     - 4,246
+     - 335.8 µm²
+     - +321.2 / +47.7 ps
+     - +652.6 / +43.9 ps
+     - 0 / 0
+     - 82 min
+     - pass
+   * - ``make pnr-disp``
+     - 15,869
+     - 2,209.0 µm²
+     - +34.3 / +91.5 ps
+     - +492.7 / +50.7 ps
+     - 0 / 0
+     - 66 min
+     - pass
+   * - ``make pnr-agu_contig``
+     - 46,519
+     - 6,460.7 µm²
+     - +55.5 / +78.5 ps
+     - +537.9 / +31.5 ps
+     - 0 / 0
+     - 152 min
+     - pass
+   * - ``make pnr-xlat``
+     - 39,479 (8 macros)
+     - 7,641.1 µm²
+     - +22.8 / +103.9 ps
+     - +548.9 / +26.9 ps
+     - 0 / 0
+     - 99 min
      - pass
 
-``make pnr-agu_elem_rest`` (4f2c47e, 2,507 cells after synthesis) passed in a later session: 5,245 cells, 611.3 µm², WC +352.9 / +9.5 ps, BC +682.7 / +24.2 ps, no DRC violation or unrouted net, 13 min. The other runs of that session did not pass:
+The other runs have not passed with the settings of this tree:
 
-* ``make pnr-st`` (4f2c47e, 51,711 cells after synthesis) routed every net with no DRC violation in 174 min, and ended with 60,961 cells and 8,648.9 µm². It met WC setup (+23.6 ps), WC hold (+32.8 ps) and BC setup (+547.6 ps), and missed BC hold by 13.3 ps (TNS -48.6 ps). The failing paths run from the slot-address flops of ``ojv_st_cap_data`` straight into the write address of a slot macro. The macro's clock arrives 19 ps after the flop's, and its Liberty asks for 50 ps of hold against the flop's 54 ps from clock to output. The flow repairs hold after CTS and after global routing, with estimated parasitics, and not after detailed routing, so the skew of the routed clock is not covered. A hold margin in the repair (``HOLD_SLACK_MARGIN``) would be the next thing to try. The first ``st`` run had not left global routing when its session ended, so this is the second attempt, and ``st`` is listed as missed.
-* ``make pnr-rtrk`` (4f2c47e, 28,143 cells after synthesis) missed in CTS in both attempts, as described under Hold repair.
-* ``make pnr-wb`` (4f2c47e, 47,444 cells after synthesis) met hold in CTS with 5,593 buffers. Its detailed routing ended the first iteration with 15,695 violations and used 16.2 GB, and the out-of-memory killer stopped it in the second iteration (12,006 violations) while two other layout runs shared the machine. It has no result.
-* ``make pnr-agu_elem`` at VLEN 512 (61,123 cells after synthesis) was stopped in detailed routing at 15.6 GB, and ``syn/pnr/agu_elem.mk`` now runs the element engine at VLEN 128 (31,411 cells after synthesis). That run was in detailed routing at the end of the session. ``make pnr-agu_coal`` (42,991 cells) and ``make pnr-agu_contig`` (41,941 cells) met hold in CTS and reached detailed routing (``agu_coal`` with WC setup at -8.9 ps on 46 endpoints after the repair of global routing, ``agu_contig`` with no setup violation), which ran one router at a time to keep within the memory, and both were stopped there to leave the memory to the final CI check, so they have no result.
+* ``make pnr-agu_coal`` missed. It routed with every net and no DRC violation (45,034 cells, 5,811.9 µm²), WC setup -26.8 ps (TNS -3,651.5 ps) on paths from the ``kill_mask`` input port through the kill of the held beat and the placement decision into the slot registers ``slot_pcs_reg``. WC hold is +104.1 ps and BC setup and hold +704.7 and +51.4 ps. The skid path of the earlier runs (-19.0 ps) is gone.
+* ``make pnr-rtrk`` missed in both runs of this session. With the macro placer's placement, CTS stopped in detailed placement (DPL-0036) as described under Floorplans. With ``syn/macro_grid.tcl``, placement, CTS (5,850 hold buffers) and global routing completed, with +26.0 ps WC setup and +20.1 ps hold after the repair of global routing, and detailed routing stopped in its first iteration on nets it could not route next to the west pins of the macros (DRT-0255), at a peak of 11.3 GB. Aligning the macros to the routing tracks of their pins is the next thing to try. The earlier runs missed in CTS (Hold repair).
+* ``make pnr-st`` reached global routing, with +22.4 ps WC setup and +24.0 ps hold after its repair, 839 hold buffers in CTS and 5 after global routing. Its detailed routing, which would need about 19 GB by the figures above, was not run in this session, so it has no result. Its earlier run routed every net and missed BC hold by 13.3 ps after routing, which the hold margin now covers in the estimate.
+* ``make pnr-wb`` reached global routing, with +25.3 ps WC setup after its repair and hold met in CTS with 253 buffers (5,593 with ``BUFx2``). Its detailed routing (16.2 GB in an earlier run, which the out-of-memory killer stopped) was not run in this session, so it has no result.
+* ``make pnr-agu_elem`` misses WC setup by 56.2 ps after the repair of global routing, at the output ``pa_req_reg``. The path runs from the kill ports through the walker's request valid and the setup stage's choice of the asking entry (both gated by the kill) to the register number of the port-A request, a path from an input to an output, which has 940 ps in a unit run. Its detailed routing was stopped by the out-of-memory killer at 8.7 GB beside other runs. The RTL change that would take the kill off the register number was not made in this session.
+* ``make pnr-ord`` passed every check on the RTL of abfea54 with the earlier flow settings (31,699 cells, 4,422.2 µm², WC +80.0 / +101.6 ps, BC +538.1 / +48.1 ps, 216 min). With the settings of this tree it reached global routing, with +24.6 ps WC setup and +46.4 ps hold after its repair and 724 hold buffers in CTS (4,484 before), and its detailed routing was not run in this session.
+

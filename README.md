@@ -71,15 +71,15 @@ Outside CI:
 | `make model` | the four Murphi protocol models (needs the `rumur` package), each under a wall-clock limit of `MODEL_TIMEOUT` (1200 s unless set) |
 | `make synth` | full-size synthesis with the OpenROAD flow for ASAP7, timing at the slow corner and a check that no path runs from an input port to an output port (needs `FLOW_HOME`) |
 | `make netlist` | the `make synth` netlist under test in Icarus: one directed top-level test of 16 ops with its `+corrupt` self-check (`make netlist-test`) and the exit from reset from X (`make netlist-reset`) |
-| `make pnr` | layout unit by unit (`syn/pnr/*.mk`) from the one config and SDC, each run checked by `syn/pnr_check.py` |
+| `make pnr` | layout unit by unit (`syn/pnr/*.mk`) from the one config and SDC, each run checked by `syn/pnr_check.py`; it runs every unit, prints every run's check at the end and fails if any run did not pass (needs `FLOW_HOME`) |
 | `make soak` | the random top-level tests that `dv/soak.sh` lists, each on 100 consecutive seeds from `SOAK_SEED` (default 1000) that no CI list runs, `JOBS` at a time; it fails as `make test` does, and the logs of failing runs stay in `build/soak/logs` |
 | `make eqy-splits` | eqy proofs that the module splits of this release, and the earlier move of the xlat queue state into `ojv_xlat_pend`, left the logic unchanged (needs the git history) |
 
-`make soak` ran twice on the RTL of this release (commit 2f6b37f), with every bound checker, the generation checkers included, 1,300 runs each. With `SOAK_SEED=7100`, before the core model could kill the op being offered, all 1,300 passed (2,609 s, four at a time beside a layout run and `make synth`). With `SOAK_SEED=7200`, on the core model of this tree, 1,299 passed (1,340 s, six at a time). `random_quick` seed 7279 stopped on `a_walk_in_pass` of the store-item generation checker: behind a store whose perform pass waited in the contiguous walker, eight passes were taken and some of them killed, so the walker's 3-bit pass ID came round again and the checker, which kept one stamp per ID, lost the store's pass. The RTL built every item for the right pass, and the ID only lets the walker's end item wait for a fill of the same ID. The checker now queues the contiguous passes in take order (Formal proofs, Store properties), and the seed, which passes since, is in `dv/tests/list.txt`. After that change `random_quick` seeds 7300 to 7329, and `random_quick` and `random_kills` seeds 7400 to 7449, passed (130 runs by `dv/run_tests.sh` with a list of those seeds). An earlier soak with `SOAK_SEED=5000` on the RTL before the kill lookup change (1,300 runs, 1,299 passed) found a `random_faults` run (seed 5092) that outlived the testbench's cycle watchdog while an ordered `vloxei8` of 512 elements was still making progress, so the watchdog now adds one worst-case round trip per element of every held ordered indexed op, and that seed is in the list too.
+`make soak` with `SOAK_SEED=7600` ran on the RTL of this release (commit 3352fee), with every bound checker, the generation checkers included: all 1,300 runs passed (3,259 s after a 277 s build, three at a time beside layout runs and `make synth`). Before that it ran twice on the RTL of commit 2f6b37f, before the coalescer's skid change, the kill path change of `xlat` and the move of the AGU's own logic into `ojv_agu_link`, with every bound checker, the generation checkers included, 1,300 runs each. With `SOAK_SEED=7100`, before the core model could kill the op being offered, all 1,300 passed (2,609 s, four at a time beside a layout run and `make synth`). With `SOAK_SEED=7200`, on the core model of this tree, 1,299 passed (1,340 s, six at a time). `random_quick` seed 7279 stopped on `a_walk_in_pass` of the store-item generation checker: behind a store whose perform pass waited in the contiguous walker, eight passes were taken and some of them killed, so the walker's 3-bit pass ID came round again and the checker, which kept one stamp per ID, lost the store's pass. The RTL built every item for the right pass, and the ID only lets the walker's end item wait for a fill of the same ID. The checker now queues the contiguous passes in take order (Formal proofs, Store properties), and the seed, which passes since, is in `dv/tests/list.txt`. After that change `random_quick` seeds 7300 to 7329, and `random_quick` and `random_kills` seeds 7400 to 7449, passed (130 runs by `dv/run_tests.sh` with a list of those seeds). An earlier soak with `SOAK_SEED=5000` on the RTL before the kill lookup change (1,300 runs, 1,299 passed) found a `random_faults` run (seed 5092) that outlived the testbench's cycle watchdog while an ordered `vloxei8` of 512 elements was still making progress, so the watchdog now adds one worst-case round trip per element of every held ordered indexed op, and that seed is in the list too.
 
 `make model` passed on the four models of this tree, each with no error found: `messages` (3,901,252 states) in 71 s, `pipeline` (959,720) in 162 s, `gather` (4,031,007) in 138 s and `writes` (707,848) in 13 s, 6 min 48 s with the builds, beside simulation jobs. The pipeline model lets the core kill the op dispatched in the kill cycle (Protocol models). On a machine at a load average near 20 the earlier runs took up to 525 s for one model, so the limit per model is 1200 s.
 
-`make netlist` passed on the full netlist of the `make synth` run below (514,946 cells). In `make netlist-test` the 16 ops completed in 408 cycles after reset with the same AXI traffic as on the RTL, and the `+corrupt` run failed at cycle 28, as it must. In `make netlist-reset` every one of the 16 control outputs was known in each of the 64 cycles after reset. Both took 3 min 24 s together at a peak of 5.1 GB (Icarus builds 36 s each, runs 37 s and 66 s, `+corrupt` run 29 s), beside simulation jobs.
+`make netlist` passed on the full netlist of the `make synth` run below (513,629 cells). In `make netlist-test` the 16 ops completed in 408 cycles after reset with the same AXI traffic as on the RTL, and the `+corrupt` run failed at cycle 28, as it must. In `make netlist-reset` every one of the 16 control outputs was known in each of the 64 cycles after reset. Both took 4 min 39 s together at a peak of 5.1 GB, beside a layout run.
 
 `make eqy-splits` proved every one of its nine runs equivalent, 9,091 partitions in all, in 42 minutes with two jobs per run on the shared machine (doc/formal.rst): the splits of `ojv_wb`, `ojv_ord`, `ojv_xlat`, `ojv_st_cap` and `ojv_agu_contig`, the piece fields of `ojv_agu_elem_pipe`, the tick counters of both trackers moved into `ojv_wdog_tick`, and the move into `ojv_xlat_pend`.
 
@@ -128,43 +128,41 @@ The figures below have no target. They measure the cases that the known issues n
 
 | Synthesis at the slow corner (WC), 2350 ps clock | Measured | Make target |
 | --- | --- | --- |
-| Cells, macros included / macros | 514,946 / 41 (33 `fakeregfile_64x64`, 8 `fakeregfile_128x64`) | `make synth` |
-| Area | 74,680.5 µm² | `make synth` |
-| WNS / TNS / failing endpoints | 0 / 0 / 0 (worst slack +11.6 ps, `u_ord.rec_reg` to `u_agu.u_coal.slot_pcs_reg`) | `make synth` |
-| Worst slack of paths from `rst_n` | +182.5 ps | `make synth` |
+| Cells, macros included / macros | 513,629 / 41 (33 `fakeregfile_64x64`, 8 `fakeregfile_128x64`) | `make synth` |
+| Area | 74,712.7 µm² | `make synth` |
+| WNS / TNS / failing endpoints | 0 / 0 / 0 (worst slack +125.1 ps, `u_ord.rec_reg` to `u_agu.u_coal.slot_pcs_reg`) | `make synth` |
+| Worst slack of paths from `rst_n` | +126.6 ps | `make synth` |
 | Paths from an input port other than `rst_n` to an output port | 0 | `make synth` |
-| Wall time / peak memory | 49 min / 5.0 GB, on the 8-core machine beside a layout run and four simulation jobs | `make synth` |
+| Wall time / peak memory | 50 min / 4.9 GB, on the 8-core machine beside layout runs and a simulation soak | `make synth` |
 
-These come from the run of `make synth` on the RTL of this tree, commit 2f6b37f, which changed only `ojv_disp` since the run before it on 4f2c47e (Synthesis, Results). The netlist has no placement and no wire load. The flow also reports 158 maximum-slew and 4 maximum-capacitance violations, which synthesis does not repair. The full netlist is not laid out, and the unit runs below repair their own before routing. The worst paths run from the op record of an `ojv_ord` entry to the coalescer's slot registers, between two units that the layout split puts in different runs. On 4f2c47e the same paths had +98.1 ps with the registered kill mask of `ojv_disp` as their start, and the paths from `rst_n` +34.3 ps. The change of `ojv_disp` touches neither path, so the difference is the spread of ABC's mapping from run to run (Synthesis, Results).
+These come from the run of `make synth` on the RTL of this tree, commit 3352fee (Synthesis, Results). The netlist has no placement and no wire load. The flow also reports 259 maximum-slew and 2 maximum-capacitance violations, which synthesis does not repair. The full netlist is not laid out, and the unit runs below repair their own before routing. The worst paths run from the op record of an `ojv_ord` entry to the coalescer's slot registers, between two units that the layout split puts in different runs. The run before it, on 2f6b37f, gave +11.6 ps on the same paths and +182.5 ps from `rst_n`. The changes since touch neither path, so the difference is the spread of ABC's mapping from run to run (Synthesis, Results).
 
-Layout (`make pnr`) runs unit by unit from one config and SDC at the 2350 ps clock (Synthesis, Layout). `disp`, `ord`, `xlat`, `rtrk`, `regs`, `cpl_arb` and the parts of `ojv_agu` other than the element engine run at product size; `wb` runs at VLEN 128 with 16 read IDs, `st` at VLEN 128 with 8 write-tracker entries and `agu_elem` at VLEN 128 (61,123 cells at product size). After synthesis every run holds fewer than 50,000 cells but `st` (51,711). Seven runs of the split have passed every check of `syn/pnr_check.py`:
+Layout (`make pnr`) runs unit by unit from one config and SDC at the 2350 ps clock (Synthesis, Layout). `disp`, `ord`, `xlat`, `rtrk`, `regs`, `cpl_arb` and the parts of `ojv_agu` other than the element engine run at product size; `wb` runs at VLEN 128 with 16 read IDs, `st` at VLEN 128 with 8 write-tracker entries and `agu_elem` at VLEN 128 (61,123 cells at product size). The logic of `ojv_agu` itself now sits in `ojv_agu_link`, which has a run of its own, so `ojv_agu` holds only its parts and their wiring. `ojv_lsu` holds the wiring between the units and the AND of their idle signals that forms `s_fence_ready`, and these are in no run. The hold repair of every run uses the library's delay buffers, and the setup and hold repairs aim 20 ps past zero slack; `agu_link` sets its own die for its 2,848 ports and `rtrk` places its macros in a central grid (Synthesis, Hold repair). With these settings nine runs have passed every check of `syn/pnr_check.py`, all on the RTL of this tree:
 
-| Run | Cells | Area | WC setup / hold | BC setup / hold | Unrouted nets / DRC | Wall time | Make target | RTL |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `regs` | 3,224 | 405.9 µm² | +587.2 / +5.5 ps | +862.9 / +22.1 ps | 0 / 0 | 31 min | `make pnr-regs` | d95127f |
-| `cpl_arb` | 1,016 | 105.7 µm² | +323.8 / +29.0 ps | +669.8 / +38.5 ps | 0 / 0 | 17 min | `make pnr-cpl_arb` | d95127f |
-| `disp` | 16,787 | 2,262.3 µm² | +19.5 / +47.3 ps | +481.3 / +32.0 ps | 0 / 0 | 39 min | `make pnr-disp` | 2f6b37f |
-| `agu_porta` | 97 | 10.3 µm² | +701.2 / +31.7 ps | +835.4 / +41.6 ps | 0 / 0 | 9 min | `make pnr-agu_porta` | d95127f |
-| `ord` | 31,699 | 4,422.2 µm² | +80.0 / +101.6 ps | +538.1 / +48.1 ps | 0 / 0 | 216 min | `make pnr-ord` | abfea54 |
-| `agu_lfill` | 6,757 | 801.3 µm² | +777.3 / +11.6 ps | +865.0 / +25.6 ps | 0 / 0 | 109 min | `make pnr-agu_lfill` | 4f2c47e |
-| `agu_elem_rest` | 5,245 | 611.3 µm² | +352.9 / +9.5 ps | +682.7 / +24.2 ps | 0 / 0 | 13 min | `make pnr-agu_elem_rest` | 4f2c47e |
+| Run | Cells | Area | WC setup / hold | BC setup / hold | DRC / unrouted | Wall time | Make target |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| `regs` | 3,182 | 407.2 µm² | +441.1 / +37.4 ps | +818.5 / +38.2 ps | 0 / 0 | 28 min | `make pnr-regs` |
+| `cpl_arb` | 1,016 | 105.7 µm² | +323.8 / +29.0 ps | +669.8 / +38.5 ps | 0 / 0 | 14 min | `make pnr-cpl_arb` |
+| `agu_porta` | 97 | 10.3 µm² | +701.2 / +31.7 ps | +835.4 / +41.6 ps | 0 / 0 | 7 min | `make pnr-agu_porta` |
+| `agu_elem_rest` | 4,190 | 550.6 µm² | +268.4 / +32.0 ps | +643.4 / +38.0 ps | 0 / 0 | 49 min | `make pnr-agu_elem_rest` |
+| `agu_lfill` | 5,734 | 743.6 µm² | +720.3 / +30.3 ps | +840.4 / +37.6 ps | 0 / 0 | 27 min | `make pnr-agu_lfill` |
+| `agu_link` | 4,246 | 335.8 µm² | +321.2 / +47.7 ps | +652.6 / +43.9 ps | 0 / 0 | 82 min | `make pnr-agu_link` |
+| `disp` | 15,869 | 2,209.0 µm² | +34.3 / +91.5 ps | +492.7 / +50.7 ps | 0 / 0 | 66 min | `make pnr-disp` |
+| `agu_contig` | 46,519 | 6,460.7 µm² | +55.5 / +78.5 ps | +537.9 / +31.5 ps | 0 / 0 | 152 min | `make pnr-agu_contig` |
+| `xlat` | 39,479 (8 macros) | 7,641.1 µm² | +22.8 / +103.9 ps | +548.9 / +26.9 ps | 0 / 0 | 99 min | `make pnr-xlat` |
 
-Cells are counted after layout and leave out fill and tap cells. The files of each unit in these runs are the same as in this tree, whose RTL is that of 2f6b37f. The earlier RTL commits differ only in `ojv_agu_elem_setup`, `ojv_wb_place`, `ojv_ord` (before the `ord` run), `ojv_st_cap_img` and `ojv_disp`, which only the `disp` run reads. The runs shared the 8-core machine with other flow runs and the simulation work, so their wall times are long.
-
-Hold repair sets the count of most of these runs. The SDC gives every input port a minimum delay of 50 ps, against a clock tree insertion delay of 170 to 390 ps, so every flop and macro pin fed straight from a port needs a chain of hold buffers. The flow's default limit on those buffers, 20% of the instances, stopped the first `agu_lfill` run, and `syn/hold_repair.tcl` raised it for every run, first to 50% and then, for the second `rtrk` attempt, to 100%. The limit bounds only the repair effort and changes no constraint, and every run in the table inserted fewer buffers than the limit it ran with, so the raised limit leaves it as it was.
-
-The other runs have not passed:
+Wall time is the sum of the flow steps on the 8-core machine shared with other layout runs, `make synth` and simulation. The other runs have not passed with these settings; each is a known issue:
 
 | Run | State | Make target |
 | --- | --- | --- |
-| `xlat` | missed after two attempts. The run on the RTL of this tree stopped in clock tree synthesis with WC setup at -39.6 ps after repair, on a path from the kill ports through the lookup of the release queue's head; an earlier run did not get past global routing. A change that keeps a kill of the head out of the release decision was tried outside this tree and its layout did not finish, so it is not in this tree | `make pnr-xlat` |
-| `st` | missed after two attempts. The second run (60,961 cells, 8,648.9 µm², 174 min) routed every net with no DRC violation and met WC setup (+23.6 ps), WC hold (+32.8 ps) and BC setup (+547.6 ps), but missed BC hold by 13.3 ps (TNS -48.6 ps) on paths from the slot-address flops of `ojv_st_cap_data` straight into the write address of a slot macro, whose clock arrives 19 ps after the flop's and whose Liberty asks 50 ps of hold. Hold is repaired before routing and not after it, so the routed clock skew is not covered. The first run was still in global routing when its session ended | `make pnr-st` |
-| `rtrk` | missed after two attempts. The AXI read data goes from the input ports through one buffer into the write data of the reassembly macros, whose clock arrives about 355 ps after the edge at the slow corner, so 4,123 endpoints start at up to -312.3 ps of hold. With the 50% limit, clock tree synthesis stopped (RSZ-0060) after 15,899 hold buffers with hold at -71.2 ps. With the 100% limit it met hold (+0.0 ps) after 18,205 buffers, and then its detailed placement could not place the buffers (DPL-0036) | `make pnr-rtrk` |
-| `wb` | no result. Its detailed routing needed 16.2 GB and was stopped by the out-of-memory killer in its second iteration (15,695 violations after the first, 12,006 when stopped), with two other layout runs on the machine. The two runs before it were still in detailed routing when their sessions ended, the last with +0.5 ps of WC setup slack after global routing | `make pnr-wb` |
-| `agu_coal`, `agu_contig` | no result. Both met hold in clock tree synthesis and reached detailed routing, which runs one router at a time to keep within the memory, and both were stopped there to leave the memory to the final CI check | `make pnr-agu_coal`, `make pnr-agu_contig` |
-| `agu_elem` | detailed routing at the cut (VLEN 128) | `make pnr-agu_elem` |
+| `agu_coal` | missed: routed with every net and no DRC violation (45,034 cells, 5,811.9 µm²), WC setup -26.8 ps (TNS -3,651.5 ps) on paths from the `kill_mask` input port through the kill of the held beat and the placement decision into the slot registers `slot_pcs_reg`, with WC hold +104.1 ps and BC +704.7 / +51.4 ps. The skid path of the earlier runs (-19.0 ps) is gone | `make pnr-agu_coal` |
+| `rtrk` | missed. With the macros in a central grid, placement, CTS (5,850 hold buffers) and global routing completed with +26.0 ps WC setup and +20.1 ps hold after repair, and detailed routing then stopped on nets it could not route at the west pins of the macros (DRT-0255). The macros are aligned to the placement rows, not to the routing tracks of their pins. With the macro placer's placement along the die edge, CTS could not place 94 buffers (DPL-0036) | `make pnr-rtrk` |
+| `st` | no result: global routing reached with +22.4 ps WC setup and +24.0 ps hold after repair; its detailed routing (about 19 GB) was not run in this session. Its earlier run missed BC hold by 13.3 ps after routing | `make pnr-st` |
+| `wb` | no result: global routing reached with +25.3 ps WC setup after repair, hold met in CTS with 253 buffers; its detailed routing (16.2 GB in an earlier run) was not run in this session | `make pnr-wb` |
+| `agu_elem` | missed: -56.2 ps WC setup after the repair of global routing, on a path from the kill ports through the choice of the port-A request to the output `pa_req_reg`; detailed routing was stopped by the out-of-memory killer | `make pnr-agu_elem` |
+| `ord` | passed on the RTL of abfea54 with the earlier flow settings (31,699 cells, WC +80.0 / +101.6 ps, BC +538.1 / +48.1 ps); with these settings global routing reached +24.6 ps WC setup and +46.4 ps hold, and its detailed routing was not run in this session | `make pnr-ord` |
 
-`ojv_agu` whole is not laid out. At VLEN 128, the smallest size that keeps every stage, the flow's synthesis step gives 87,236 cells, well past the 50,000 that one run may hold, so its own logic (pass choice between the engines, the line-stream and fill muxes, the restore sequencing) is in no run. Nor is the wiring of `ojv_lsu` between the units.
+Detailed routing of the large units takes 15 to 19 GB (15.2 GB for `agu_contig`), so the 24 GB machine routes one of them at a time. The passing runs above took 7 to 152 minutes each on the shared machine.
 
 ## CI time
 
@@ -179,8 +177,8 @@ Every run passed every step, with 39 of 39 mutant rows killed, proved equivalent
 
 ## Known issues
 
-- Layout sign-off is not done. Seven runs of the split pass (`regs`, `cpl_arb`, `disp`, `agu_porta`, `ord`, `agu_lfill`, `agu_elem_rest`). Three are missed after two attempts each: `xlat` by 39.6 ps of WC setup in clock tree synthesis on a path from its kill ports, `st` by 13.3 ps of BC hold after routing on the write-address pins of a slot macro, and `rtrk`, whose hold repair of the AXI read data into the reassembly macros either stopped at its buffer limit (-71.2 ps) or met hold and then could not place the buffers. `wb` has no result: its detailed routing needs about 16 GB and was stopped by the out-of-memory killer beside other runs. `agu_coal` and `agu_contig` were stopped in detailed routing and have no result, and `agu_elem` (now at VLEN 128) was in detailed routing at the cut. `ojv_agu` whole (87,236 cells at VLEN 128) and the wiring of `ojv_lsu` between the laid-out units are in no run. A unit run gives a path that crosses the unit from an input to an output both 30% port delays; `ojv_ord`, `ojv_xlat`, `ojv_disp`, `ojv_cpl_arb` and `ojv_agu_contig` have such paths (kill and ready feed-throughs), and the `xlat` miss is one of them. The hold buffers that the 50 ps minimum input delay asks for dominate the cell count of the units with wide inputs (Synthesis, Hold repair).
-- The RTL margin before layout is small on the cross-unit paths into the coalescer's slot registers in `make synth`: +11.6 ps from the op record of `ojv_ord` on this tree, and +36.8 to +152.5 ps in the earlier runs from `ojv_ord` or from the kill mask of `ojv_disp`. The paths from `rst_n` have +182.5 ps (between +13.5 and +484.7 ps in the earlier runs, Synthesis, Results). None of these paths is in any layout run, because each crosses the units of the split (doc/synthesis.rst).
+- Layout sign-off is not done. Nine of the 15 runs pass with the flow settings of this tree (`regs`, `cpl_arb`, `agu_porta`, `agu_elem_rest`, `agu_lfill`, `agu_link`, `disp`, `agu_contig`, `xlat`), and `make pnr` fails until every run passes. `agu_coal` misses WC setup by 26.8 ps after routing, on paths from its `kill_mask` input through the kill of the held beat and the placement decision into its slot registers; the input's 30% delay leaves that logic 1,645 ps, where in the block the kill mask comes from a flop. `rtrk` missed: its detailed routing could not route nets at the west pins of its macros (DRT-0255) after +26.0 ps WC setup and +20.1 ps hold at global routing. `agu_elem` missed by 56.2 ps of WC setup at global routing on a path from its kill ports to the output `pa_req_reg`, which needs an RTL change that takes the kill off the request's register number. `st` and `wb` reached global routing with positive setup and hold and were not routed in this session, and `ord`, which passed with the earlier settings, was not routed again with these. The wiring of `ojv_agu` and `ojv_lsu` between the laid-out units and the fence-ready gate of `ojv_lsu` are in no run. A unit run gives a path that crosses the unit from an input to an output both 30% port delays; `ojv_ord`, `ojv_xlat`, `ojv_disp`, `ojv_cpl_arb`, `ojv_agu_contig`, `ojv_agu_link` and `ojv_agu_elem` have such paths (kill and ready feed-throughs), and the `agu_elem` miss is one of them.
+- The RTL margin before layout on the cross-unit paths into the coalescer's slot registers moves from run to run of `make synth`: +125.1 ps from the op record of `ojv_ord` on this tree, and +11.6 to +152.5 ps in the earlier runs from `ojv_ord` or from the kill mask of `ojv_disp`. The paths from `rst_n` have +126.6 ps (between +13.5 and +484.7 ps in the earlier runs, Synthesis, Results). None of these paths is in any layout run, because each crosses the units of the split (doc/synthesis.rst).
 - The synthesized netlist runs one directed test of 16 ops (`make netlist-test`), not the top-level testbench with its reference model and checkers, because Verilator 5.052 does not build a netlist of 513,439 cells (its module inliner grows with the square of each cell type's count) and Icarus does not run that class-based testbench (Synthesis, Netlist simulation). The netlist is not shown equivalent to the RTL by a formal check.
 - The formal proofs of the read side, completion and the store side are bounded (depths 12 to 28, doc/formal.rst), because abc pdr did not converge on them. Only the two setup-ID proofs of the AGU element engine are unbounded. `progress` runs with buffer errors at depth 26, and its failure at cycle 22 was a hang of a load whose last line a double-bit error left with no byte to write, fixed in `ojv_wb_place`. `kill` runs without buffer errors, because with them it does not reach depth 14 within its limit. The simulation twin of `progress` cannot fire on a load that never offers its completion. `dbe` covers contiguous lines only.
 - Ordered indexed loads issue one read at a time and ordered indexed stores one write at a time, and the lines of later ops wait behind them (Interface specification, Ordering): `vloxei64` with random indices runs at 0.016 elements per cycle and `vsoxei64` at 0.045 (`make test`). No target covers them. Under the random tests' latencies an ordered `vloxei8` of 512 elements takes about 38,000 cycles, longer than the testbench's 20,000-cycle watchdog, which therefore allows one round trip per element of a held ordered op.
