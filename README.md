@@ -110,7 +110,7 @@ Outside CI:
 | `vluxei64`, every 8 elements in 2 lines, LMUL 8, unmasked / masked | 2.5 elements/cycle | 2.550 / 2.550 | `make test` (`perf_gather_8in2_lmul8`, `perf_gather_8in2_lmul8_masked`) |
 | Coverage of the RTL, line / branch | 90% | 100.0% / 99.7% | `make coverage` |
 
-Every figure in this table and the next (seed 1 where a range of seeds is given) was measured again, with the same values, by the 2-core clean-clone `.ci/run` of commit 4e26f3c (CI time), whose RTL is that of this tree. The streams run 96 ops under a 60-cycle read latency, a 20-cycle write response, no backpressure, a TLB that answers in 2 cycles and a core that commits each op as soon as it is done. Lines per cycle count the R (or W) beats from the first AR (or AW) to the last R (or B). The gather figures use the same memory, TLB and core, and count the vl elements of every op (masked-off ones included) from the first AR to the last R. The random stream is 40 LMUL-8 ops on bases less than 16 KiB apart, which all use one set of 64 random 8-byte aligned indices over 1 MiB, and the 8-in-2 streams alternate between two adjacent lines within every group of eight elements. `make test` runs seed 1 of each test. Where a range of seeds is given, seeds 2 to 8 are runs of the same test on this tree by `dv/run_tests.sh`, with a test list that names those seeds.
+Every figure in this table and the next (seed 1 where a range of seeds is given) was measured again, with the same values, by the 8-core clean-clone `.ci/run` of commit 3352fee (CI time), whose RTL is that of this tree. The streams run 96 ops under a 60-cycle read latency, a 20-cycle write response, no backpressure, a TLB that answers in 2 cycles and a core that commits each op as soon as it is done. Lines per cycle count the R (or W) beats from the first AR (or AW) to the last R (or B). The gather figures use the same memory, TLB and core, and count the vl elements of every op (masked-off ones included) from the first AR to the last R. The random stream is 40 LMUL-8 ops on bases less than 16 KiB apart, which all use one set of 64 random 8-byte aligned indices over 1 MiB, and the 8-in-2 streams alternate between two adjacent lines within every group of eight elements. `make test` runs seed 1 of each test. Where a range of seeds is given, seeds 2 to 8 are runs of the same test on this tree by `dv/run_tests.sh`, with a test list that names those seeds.
 
 The figures below have no target. They measure the cases that the known issues name, under the same memory, TLB and core.
 
@@ -168,12 +168,13 @@ Detailed routing of the large units takes 15 to 19 GB (15.2 GB for `agu_contig`)
 
 | Clean-clone `.ci/run`, as root with an empty HOME | Wall time | CPU time (user / system) | Commit |
 | --- | --- | --- | --- |
+| 8 cores, one layout run in detailed routing (6 threads) for the first 15 minutes | 20 min 31 s | 5,862 s / 323 s | 3352fee |
 | 8 cores, the machine's other jobs (layout runs, the netlist build) held at idle scheduling priority | 23 min 38 s | 7,355 s / 330 s | e6d0121 |
 | `taskset -c 0,1`, short simulation runs on the other six cores for about ten minutes | 38 min 36 s | 4,186 s / 249 s | 4e26f3c |
 | `taskset -c 0,1`, the other jobs (two layout runs in detailed routing, simulation builds) moved to the remaining six cores | 48 min 49 s | 5,249 s / 337 s | 6584061 |
 | `taskset -c 0-5`, the other jobs (one layout run in detailed routing, simulation runs) moved to the remaining two cores | 20 min 56 s | 5,279 s / 354 s | 2f8d984 |
 
-Every run passed every step, with 39 of 39 mutant rows killed, proved equivalent or waived. The first row is of this tree but for later changes to documents, to one testbench task, whose fence wait now calls the bounded fence task of the write tests, and to the order of two lookups in the store-item generation checker. The runs that use them passed after these changes (`kill_at_accept` on its seeds, `random_quick` 1 and 7279, `random_kills` 1, `random_scatter` 527). It ran the 214 top-level runs, the macro build, co-simulation, `make gate-rtl`, the twelve proofs, coverage (100.0% of lines, 99.7% of branches, 34 of 34 cover points) and the mutant step, and gave every performance figure of Measured results. The other rows are of earlier commits with fewer tests and the RTL before the kill lookup change. The CI of b0813bd, the last landed commit, passed in 928 s on the CI machine.
+Every run passed every step, with 39 of 39 mutant rows killed, proved equivalent or waived. The first row is of this tree but for later changes to documents and to the comment of one layout run file. It ran the 214 top-level runs, the macro build, co-simulation, `make gate-rtl`, the twelve proofs, coverage (100.0% of lines, 99.7% of branches, 34 of 34 cover points) and the mutant step, and gave every performance figure of Measured results. The other rows are of earlier commits, with the RTL before the coalescer's skid change, the kill path change of `xlat` and the `ojv_agu_link` split, and the last three with fewer tests and the RTL before the kill lookup change. No 2-core time was taken of this tree; the 2-core runs of the earlier commits took 38 min 36 s and 48 min 49 s. The CI of 9aca61d, the last landed commit before this tree, passed in 1,035 s on the CI machine.
 
 ## Known issues
 
