@@ -1,7 +1,8 @@
 # Macro placement of a layout run: every macro in one block of rows at the
 # centre of the core, in name order, with a channel left of each macro for the
 # cells on its pins (the register-file macros have all pins on the west edge)
-# and one between rows. MACRO_GRID_COLUMNS sets the macros per row.
+# and one between rows. MACRO_GRID_COLUMNS sets the macros per row. The pitch
+# comes from the first macro, so every macro of the run must have its size.
 
 set block [ord::get_db_block]
 set dbu [[$block getTech] getDbUnitsPerMicron]
